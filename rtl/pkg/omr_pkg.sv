@@ -49,6 +49,7 @@ package omr_pkg;
   localparam int unsigned LANE_WORD_W = 32;
   localparam int unsigned BLOCK_FIFO_DEPTH = 256;
   localparam int unsigned EOC_FIFO_DEPTH = 16;
+  localparam int unsigned EVENT_FIFO_DEPTH = 64;
   localparam int unsigned MIN_SERVICE_SLOTS = 16;
 
   // REGISTERS
@@ -124,7 +125,7 @@ package omr_pkg;
     logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot;
   } col_word_t;
 
-  localparam int unsigned LOSS_W = 8;  // lost hits per column per crossing
+  localparam int unsigned LOSS_W = 12;  // lost hits per column per crossing
 
   // MERGE TREE
   typedef struct packed {
@@ -295,21 +296,30 @@ package omr_pkg;
   } omr_cfg_t;
 
   // MONITORING INTO THE REGISTER FILE
+  localparam int unsigned SEU_SOURCES = 4;  // decoder, trigger manager, event builder, matrix tokens
+  localparam int unsigned LOSS_SUM_W = 16;  // lost hits summed over the columns, per clock
+
   typedef struct packed {
-    logic                       cmd_locked;
-    logic [31:0]                lost_hits;
-    logic [15:0]                seu_logic;
-    logic [15:0]                cmd_invalid;
-    logic [15:0]                cmd_protocol;
-    logic [15:0]                trig_lost;
-    logic [15:0]                empty_events;
-    logic [15:0]                truncated;
-    logic [15:0]                duplicates;
-    logic [15:0]                watchdog_events;
-    logic [L1ID_W-1:0]          l1id;
-    logic [BCID_W-1:0]          bcid;
-    logic [ADC_CHANNELS-1:0][ADC_W-1:0] adc_result;
-    pixcfg_rsp_t                pixcfg_read;
+    logic                   cmd_locked;
+    logic                   cmd_invalid;  // one-clock event pulses
+    logic                   cmd_protocol;
+    logic                   trig_lost;
+    logic                   empty_event;
+    logic                   truncated;
+    logic                   duplicate;
+    logic                   watchdog;
+    logic [SEU_SOURCES-1:0] seu;
+    logic [LOSS_SUM_W-1:0]  lost_hits;
+    logic [L1ID_W-1:0]      l1id;
+    logic [BCID_W-1:0]      bcid;
   } omr_monitor_t;
+
+  // FIELDS OF THE STATUS BLOCK
+  typedef struct packed {
+    logic                   cmd_locked;
+    logic [L1ID_W-1:0]      l1id;
+    logic [BCID_W-1:0]      bcid;
+    logic [15:0]            lost_hits;
+  } status_t;
 
 endpackage

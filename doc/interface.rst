@@ -1,0 +1,897 @@
+Oman-ROC interface specification
+================================
+
+Oman-ROC is the digital half of a hybrid pixel readout chip. Hits stay in the
+pixel regions until a trigger asks for them. A triggered crossing is tagged in
+the regions that hold it, drained core by core down its column, merged across
+columns in trigger order, formatted into 64-bit blocks and sent on one, two or
+four 64b/66b lanes. This document gives everything seen at the ports and in
+the registers, with enough detail to verify the block without its RTL.
+
+Widths, codes and constants named here are defined in ``omr_pkg`` and the
+command symbol table ``omr_symbols_pkg``.
+
+Parameters and ports
+--------------------
+
+.. list-table:: Top-level parameters of ``omr_top``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range tested
+     - Meaning
+   * - ``CORE_ROWS``
+     - 48
+     - 8 to 24
+     - cores per column (8 pixel rows each)
+   * - ``CORE_COLS``
+     - 56
+     - 8 to 28
+     - core columns (8 pixel columns each)
+   * - ``BUFFER_DEPTH``
+     - 8
+     - 4 to 16
+     - latency-buffer entries per region
+   * - ``NUM_TAGS``
+     - 32
+     - 8 to 64
+     - internal tags, so events in flight in the matrix
+   * - ``MAX_LATENCY``
+     - 500
+     - 16 to 500
+     - largest latency the register accepts, in crossings
+
+The pixel matrix has ``8*CORE_ROWS`` rows and ``8*CORE_COLS`` columns.
+
+.. list-table:: Top-level ports of ``omr_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - 320 MHz readout clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low chip reset
+   * - ``chip_id_i``
+     - in
+     - 3
+     - chip address on the shared command line, static
+   * - ``cmd_nibble_i``
+     - in
+     - 4
+     - recovered command stream, one nibble per crossing, bit 3 first
+   * - ``discriminator_i``
+     - in
+     - rows x cols
+     - discriminator output of every pixel, ``[row][col]``
+   * - ``bx_clk_o``
+     - out
+     - 1
+     - 40 MHz crossing clock for the front end, CDR and serializers
+   * - ``lane_word_o``
+     - out
+     - 4 x 32
+     - one word per lane per crossing, bit 31 sent first
+   * - ``pixel_analog_o``
+     - out
+     - rows x cols x 10
+     - threshold trim, feedback trim and injection enable of every pixel
+   * - ``cal_inject_o``
+     - out
+     - 1
+     - injection strobe, one crossing long
+   * - ``cal_fine_delay_o``
+     - out
+     - 5
+     - fine-delay code of the injection strobe
+   * - ``hit_or_o``
+     - out
+     - 4
+     - hit-OR of the four pixel groups
+   * - ``adc_select_o``
+     - out
+     - 3
+     - ADC channel select
+   * - ``adc_start_o``
+     - out
+     - 1
+     - one-clock conversion start
+   * - ``adc_valid_i``
+     - in
+     - 1
+     - one-clock conversion done
+   * - ``adc_data_i``
+     - in
+     - 12
+     - conversion result, valid with ``adc_valid_i``
+
+Clocking and reset
+------------------
+
+The block has one clock, ``clk_i``. A crossing is eight clock cycles, phases 0
+to 7, counted by a phase counter in the periphery. Per-crossing logic runs on
+``clk_i`` under a one-in-eight enable. There is no clock-domain crossing.
+
+- ``bx_clk_o`` is a register that is high in phases 0 to 3 and low in phases 4
+  to 7. Crossing 0 begins with the first rising edge of ``bx_clk_o`` after
+  reset.
+- ``discriminator_i`` and ``cmd_nibble_i`` are sampled on the clock edge that
+  ends phase 7 of a crossing. The testbench changes them in phases 0 to 3.
+- ``lane_word_o`` changes on the clock edge that starts phase 0 and holds for
+  the crossing.
+
+``rst_ni`` asserts asynchronously. Its release passes the reset synchronizer
+(two stages) and then a distribution pipeline of ``RESET_STAGES`` stages to
+every core and to the periphery, so the matrix and the periphery leave reset on
+the same clock edge. The periphery starts its phase counter on that edge, so no
+broadcast, record or token is sent before every core can take it.
+
+While the internal reset is asserted the block ignores ``cmd_nibble_i`` and
+``discriminator_i``, drives ``bx_clk_o`` low, every lane word to zero and every
+other output to zero. Reset clears every control state and counter, the
+latency buffers, the tag pool, the event-order FIFO and the block FIFO. The
+configuration registers return to their reset values and the pixel
+configuration to its reset value. There is one reset domain, so no part of the
+block can be reset alone.
+
+Time stamp, BCID and crossing numbering
+---------------------------------------
+
+Crossing ``n`` has time stamp ``n mod 512``. The time stamp is never cleared.
+The BCID counter is 16 bits. It is zero in crossing 0, increments every
+crossing and wraps. A BCR decided in crossing ``d`` makes crossing ``d+1`` have
+BCID zero.
+
+Command protocol
+----------------
+
+Line code
+~~~~~~~~~
+
+The command stream is a serial bit stream, delivered four bits per crossing in
+``cmd_nibble_i`` with bit 3 first. It carries 16-bit frames of two 8-bit
+symbols, the type symbol first, each sent most significant bit first. Every
+symbol has exactly four ones.
+
+The 70 words of weight four fall into rotation cycles of length 8 (eight
+cycles), 4 and 2. Along each cycle, starting from its smallest member, even
+rotations form the type class and odd rotations the data class, 35 symbols
+each. Neighbours on a cycle are in opposite classes, so after a one-bit slip
+every later symbol either loses its weight or becomes a symbol of the other
+class. ``scripts/gen_symbols.py`` writes the table into ``omr_symbols_pkg``.
+
+.. list-table:: Type symbols
+   :header-rows: 1
+
+   * - Name
+     - Symbol
+     - Data symbol carries
+   * - ``TRIGGER_p`` (p = 1 to 15)
+     - type class entries 0 to 14, in ascending order
+     - trigger tag, 5 bits
+   * - ``SYNC``
+     - 8'h5C
+     - must be ``SYNC_DATA`` (8'hE2)
+   * - ``IDLE``
+     - 8'h6C
+     - must be ``IDLE_DATA`` (8'hE4)
+   * - ``ECR``
+     - 8'h71
+     - any data value, ignored
+   * - ``BCR``
+     - 8'h72
+     - any data value, ignored
+   * - ``CAL``
+     - 8'h74
+     - chip field
+   * - ``WRREG``
+     - 8'h9C
+     - chip field
+   * - ``RDREG``
+     - 8'hAC
+     - chip field
+   * - ``DATA_k`` (k = 0 to 7)
+     - 8'hB1, 8'hB2, 8'hB4, 8'hC3, 8'hC5, 8'hC6, 8'hC9, 8'hCA
+     - 5 data bits, giving the byte ``{k, value}``
+
+Data value ``v`` (0 to 31) is data-class entry ``v`` in ascending order. Entries
+32 and 33 are ``SYNC_DATA`` and ``IDLE_DATA``. Type-class entries 30 to 34 and
+data-class entry 34 are unassigned.
+
+The chip field is the data value ``{broadcast, chip_id[2:0], 0}``. A command
+with the chip field is executed when ``broadcast`` is set or ``chip_id``
+equals ``chip_id_i``, and otherwise ignored without being counted.
+
+Frames
+~~~~~~
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Command
+     - Frames
+     - Effect
+   * - sync
+     - ``SYNC``
+     - frame lock, otherwise no effect
+   * - idle
+     - ``IDLE``
+     - none
+   * - trigger
+     - ``TRIGGER_p`` with tag
+     - one triggered crossing per set bit of pattern ``p``
+   * - ECR
+     - ``ECR``
+     - the next L1ID assigned is zero
+   * - BCR
+     - ``BCR``
+     - the BCID of the next crossing is zero
+   * - calibration
+     - ``CAL``
+     - starts the injection sequencer
+   * - register write
+     - ``WRREG``, then ``DATA`` frames with address, data[15:8], data[7:0]
+     - writes one register
+   * - register read
+     - ``RDREG``, then a ``DATA`` frame with the address
+     - sends one readback block
+
+Trigger, sync, idle, ECR, BCR and calibration frames may stand between the
+frames of a register write or read, which then continues. A ``WRREG``,
+``RDREG`` frame that arrives while a write or read is incomplete abandons the
+incomplete one, and a ``DATA`` frame with no command in progress is dropped.
+Both count in ``CMD_PROTOCOL``.
+
+Lock
+~~~~
+
+After reset the decoder is unlocked and searches all 16 bit alignments for sync
+frames. It locks after ``lock_syncs`` sync frames in a row at one alignment
+(a value of zero acts as one), and decodes frames at that alignment from then
+on. While unlocked nothing is decoded or counted.
+
+A frame is invalid when its type symbol is not one of the 30 assigned type
+symbols, or its data symbol is not valid for that type. An invalid frame is
+dropped, counts in ``CMD_INVALID``, and abandons any incomplete register write
+or read. After ``unlock_invalids`` invalid frames in a row (zero acts as one)
+the decoder drops lock and searches again.
+
+Execution
+~~~~~~~~~
+
+A bit slip inside the data symbol of a frame can turn it into another valid
+data symbol, because two data symbols may share their first five bits. The
+slip is only visible from the next frame on. A frame is therefore executed
+only once the type symbol of the following frame has arrived and is one of the
+assigned type symbols. Otherwise the frame is dropped and counted in
+``CMD_INVALID``, and its successor is judged on its own. A trigger frame that
+is dropped, for an invalid data symbol or for an invalid successor, also
+counts in ``TRIG_LOST``. It takes no L1ID.
+
+Let ``c`` be the crossing in which the last bit of a frame is sampled. The
+decision is taken in crossing ``c+2``, when the following type symbol is
+complete, at every bit alignment.
+
+Triggers
+--------
+
+Latency and triggered crossings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``L`` be the latency register, ``c`` the crossing in which the last bit of
+a trigger frame is sampled, and ``p`` its pattern. Pattern bit 3 is position
+0, bit 2 position 1, and so on. Each set bit at position ``k`` triggers crossing
+
+``n = c - L + k``
+
+The latency register holds values from ``MIN_LATENCY`` (16) to ``MAX_LATENCY``.
+A write below or above that range stores the nearest limit.
+
+Every triggered crossing becomes one event. Events are numbered by L1ID in the
+order of the frames that triggered them, and by position within a frame. The
+L1ID counter is 16 bits, zero after reset, and wraps. ECR makes the next
+assigned L1ID zero. Events triggered before the ECR keep their numbers. No
+L1ID is ever skipped.
+
+The header BCID of crossing ``n`` is the BCID counter value of the decision
+crossing ``c+2`` minus ``L+2-k``, modulo 2^16. It equals the BCID that crossing
+``n`` had unless a BCR was decided between them.
+
+Tags
+~~~~
+
+Each triggered crossing takes an internal tag from a pool of ``NUM_TAGS``
+tags. A tag returns to the pool when the event that holds it is closed by the
+event builder. A triggered crossing that finds no free tag still takes its
+L1ID and becomes an empty event, flagged ``empty`` in its header, with no
+records. It counts in ``EMPTY_EVENTS``. Triggered crossings are issued to the
+matrix one per crossing, so the four crossings of one frame go out on four
+consecutive crossings.
+
+Event-order FIFO and run entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every triggered crossing enters the event-order FIFO as a descriptor (L1ID,
+BCID, trigger tag, position, internal tag or empty flag). The FIFO holds
+``EVENT_FIFO_DEPTH`` entries. When it is nearly full, further triggered
+crossings take no tag and are coalesced into run entries (first L1ID, first
+BCID, count). Every event a run expands to has the ``empty`` and
+``coalesced`` flags set, consecutive L1IDs from the first, and the BCID of the
+run's first event. ECR and BCR close the open run, so a later trigger starts a
+new one. The bound on pending runs is given in the trigger-manager section
+below.
+
+Expiry and latency changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The expiry stamp of crossing ``x`` is ``x - L - EXPIRY_MARGIN`` modulo 512, with
+``EXPIRY_MARGIN`` = 11. An untriggered entry whose stamp equals the expiry stamp
+is released. The margin covers frame decoding, the execution delay, one
+triggered crossing per crossing and the broadcast, so every trigger reaches the
+regions before the entries it names expire.
+
+When the latency is lowered, the expiry stamp sweeps through every stamp the
+new setting skips, one per clock, before it follows the new window. When it is
+raised, expiry pauses until the window catches up. Regions compare the expiry
+stamp on every clock, not only on crossing boundaries, so no stamp of the
+sweep is missed. After a latency write, triggers decided in the next
+``MAX_LATENCY + EXPIRY_MARGIN`` crossings see the new latency, and hits from
+crossings before the write may be missing from their events.
+
+Pixel regions
+-------------
+
+Geometry
+~~~~~~~~
+
+A core is 8 x 8 pixels, with core row ``r`` holding pixel rows ``8r`` to
+``8r+7`` and core column ``c`` holding pixel columns ``8c`` to ``8c+7``. Core row
+0 is farthest from the periphery. A region is 2 x 2 pixels. Inside a core the
+region index is ``4*(row mod 8)/2 + (col mod 8)/2`` and inside a region the pixel
+index is ``2*(row mod 2) + (col mod 2)``.
+
+Leading edge and ToT
+~~~~~~~~~~~~~~~~~~~~
+
+A leading edge of an enabled pixel is a sample of one in crossing ``n`` after a
+sample of zero in crossing ``n-1``. Samples before reset ended count as zero.
+A pixel can fire again in the crossing after its pulse ends. A disabled
+pixel is ignored.
+
+The ToT is counted in crossings from the leading edge. A pulse of ``T`` samples
+gets code ``T`` when ``T`` is below the truncation limit ``tot_limit``, and the
+overflow code 15 otherwise. The code is written when the pulse ends or when the
+count reaches the limit, whichever is first. A limit of 0 acts as 15. A pixel
+whose count reached the limit takes no new leading edge until its
+discriminator has been low for one sample.
+
+Entries
+~~~~~~~
+
+All leading edges of one crossing in a region share one buffer entry holding
+the stamp, hit map, four ToT codes, a state and a tag. A leading edge that finds
+no free entry is lost, and every hit pixel it carried counts in the loss
+counter. The entry is occupied from the crossing after its leading edges until
+it is released by expiry, by association or by readout.
+
+Stamps are unique among untriggered entries only. Trigger match, expiry and
+association consider untriggered entries only.
+
+Time-walk association
+~~~~~~~~~~~~~~~~~~~~~
+
+Let entry A hold the leading edges of crossing ``n`` and entry B those of
+crossing ``n+1`` in the same region. With ``tw_enable`` set, a hit of B is small
+when its pulse has ended with code at or below ``tw_threshold``, and a hit of A
+is large when its count has passed ``tw_threshold``, ended or not. In the
+crossing in which both are known, every small hit of B moves into A with its
+ToT, and B is released if it is left empty. A hit of B that ends above the
+threshold never moves. Nothing moves when either entry is triggered. B tracks A
+by index, and the link is cut when A is released, so a later entry that
+reuses A's place never receives a hit from B.
+
+Trigger match
+~~~~~~~~~~~~~
+
+A trigger broadcast with stamp ``s`` and tag ``T`` writes ``T`` into the untriggered
+entry with stamp ``s``, if there is one. A region therefore holds at most one
+entry per tag.
+
+Readability
+~~~~~~~~~~~
+
+A triggered entry is readable when every hit pixel has its code written and no
+association into or out of it is pending. A core that holds a token waits on
+an entry that is not readable for at most ``STALE_WAIT`` (32) crossings, and
+then reads it with the ``stale`` flag and the codes it has.
+
+Readout order
+-------------
+
+The column head keeps a queue of the tags broadcast to the matrix and injects
+one end token per tag, in broadcast order, no earlier than ``TOKEN_DELAY``
+clocks after the broadcast. Every region writes a matched tag within that
+delay. The token passes the cores from core row 0 to the last. A core that
+holds token ``T`` emits, one per clock, a record for every region with an entry
+tagged ``T``, in region order, releasing each entry as it is read. It waits at
+the lowest-numbered tagged entry that is not yet readable, and passes the token
+on after its last record.
+
+Each column therefore delivers, per tag, records sorted by core row and then
+region, followed by the token. The end-of-column FIFO adds the column index,
+and the merge tree delivers each event's records sorted by column, core row and
+region. The event builder closes events strictly in trigger order.
+
+Column interface
+~~~~~~~~~~~~~~~~
+
+The boundary between ``omr_matrix`` and ``omr_periphery`` carries, per core
+column, a ``col_word_t`` with valid and ready, a per-crossing lost-hit count,
+the broadcast ``bcast_t`` from the periphery, and the pixel-configuration read
+response.
+
+.. list-table:: ``col_word_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``token``
+     - 1
+     - end token, other fields except ``tag`` are zero
+   * - ``stale``
+     - 1
+     - entry read after the stale wait
+   * - ``tag``
+     - 6
+     - internal tag
+   * - ``core_row``
+     - 6
+     - core row
+   * - ``region``
+     - 4
+     - region index
+   * - ``hit_map``
+     - 4
+     - hit pixels, bit = pixel index
+   * - ``tot``
+     - 4 x 4
+     - ToT code per pixel, zero where not hit
+
+A word moves when valid and ready are both high on a clock edge. Valid, once
+high, stays high with stable data until the word moves.
+
+Event builder
+-------------
+
+The event builder pops descriptors in trigger order. For a tagged descriptor
+it takes records until the root token of that tag and closes the event.
+
+- A token or record whose tag differs from the descriptor's sets the
+  ``tag_error`` flag of the event.
+- Records beyond ``event_limit`` are drained and dropped, and the event is
+  flagged ``truncated``. An ``event_limit`` of zero means no limit.
+- A record whose column, core row and region equal those of the previous
+  record of the same event is dropped, counted in ``DUPLICATES`` and the event
+  flagged ``duplicate``.
+- A record with the ``stale`` flag sets the event's ``stale`` flag.
+- An event not closed within ``watchdog_limit`` crossings of its descriptor
+  reaching the head of the FIFO, not counting crossings in which the output was
+  back-pressured, is flagged ``timeout`` and counted. A limit of zero disables
+  the watchdog.
+
+An empty or coalesced descriptor closes at once as a header and a trailer.
+
+Blocks and event format
+-----------------------
+
+Events and service data are carried in 66-bit blocks: a 2-bit sync header
+(``01`` data, ``10`` control) and a 64-bit payload. The first byte of a
+control payload (bits 63:56) is its type.
+
+.. list-table:: Control blocks (payload bits)
+   :header-rows: 1
+
+   * - Type
+     - Code
+     - Fields
+   * - idle
+     - 8'h1E
+     - zero
+   * - marker
+     - 8'h4B
+     - [55:54] lane number, [53:52] lane mode, [51:36] marker count
+   * - header
+     - 8'h78
+     - [55:53] chip ID, [52:37] L1ID, [36:21] BCID, [20:16] trigger tag,
+       [15:14] position, [13] empty, [12] coalesced
+   * - trailer
+     - 8'h87
+     - [55:53] chip ID, [52:37] L1ID, [36:25] record count, [24] truncated,
+       [23] duplicate, [22] timeout, [21] stale, [20] tag error
+   * - readback
+     - 8'h99
+     - [55:53] chip ID, [52:45] address, [44:29] data
+   * - status
+     - 8'hAA
+     - [55:53] chip ID, [52] command lock, [51:36] next L1ID, [35:20] BCID,
+       [19:4] lost hits, low 16 bits
+
+Unlisted payload bits are zero.
+
+An event is a header block, its data blocks and a trailer block, in that order
+and without other data blocks between them. Records are coded into a bit
+string that fills the data blocks from bit 63 of the first, crossing block
+boundaries, and the last data block is padded with zeros. An event with no
+records has no data blocks.
+
+.. list-table:: Record code, in order
+   :header-rows: 1
+
+   * - Case
+     - Bits
+   * - same core as the previous record
+     - ``0``, region minus previous region (4)
+   * - same column, other core
+     - ``10``, core row minus previous core row (6), region (4)
+   * - other column, or first record of the event
+     - ``11``, column minus previous column (6), core row (6), region (4)
+   * - then, for every record
+     - hit map (4), then the ToT code (4) of each hit pixel, pixel 0 first
+
+For the first record the previous column is zero.
+
+Service blocks
+~~~~~~~~~~~~~~
+
+Readback and status blocks are service blocks. They are control blocks, so they
+may stand between any two blocks, including inside an event. While data blocks
+are waiting, at most one service block is sent in every ``service_slots``
+blocks written to the block FIFO, where values below 16 act as 16. A status
+block is queued every ``status_period`` crossings, and a period of zero sends
+none. Readback blocks are never dropped.
+
+Lanes
+-----
+
+The block FIFO holds ``BLOCK_FIFO_DEPTH`` (256) blocks. The lanes take blocks in
+block slots. Each lane's gearbox sends 66-bit blocks as a continuous bit
+stream, 32 bits per crossing, so a lane takes 16 blocks every 33 crossings.
+All four lanes run in step and always transmit.
+
+- In each slot the active lanes (1, 2 or 4 by ``lane_mode``) take the next
+  blocks of the FIFO in lane order, lane 0 first. A lane for which no block is
+  waiting sends an idle block. Inactive lanes send idle blocks.
+- Every ``marker_period`` slots every lane sends a marker block in the same
+  slot, with its lane number, the lane mode and a marker count that increments
+  by one per marker. Values below 16 act as 16.
+- A write of ``lane_mode`` takes effect at the next marker, which already
+  carries the new mode. The receiver uses the mode of the latest marker.
+
+A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
+scrambled payload from bit 63 down. The payload passes the self-synchronizing
+scrambler of 10GBASE-R, ``x^58 + x^39 + 1``, per lane: in sending order,
+scrambled bit ``= payload bit ^ s[-39] ^ s[-58]``, where ``s[-i]`` is the
+scrambled bit sent ``i`` payload bits earlier. Sync headers bypass the
+scrambler. The scrambler state is all ones after reset.
+
+Registers
+---------
+
+Registers are 16 bits wide with 8-bit addresses. Every register is held in
+three copies with a voted output and continuous scrubbing, and every correction
+counts in ``SEU_REGS``. A read returns a readback block. A read of an undefined
+address returns zero and counts in ``UNDEFINED``. A write to an undefined or
+read-only address is ignored and counted in ``UNDEFINED``. Counters are 16 bits
+and saturate, except the 32-bit lost-hit counter, which wraps.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``LATENCY``
+     - rw
+     - 500
+     - [8:0] latency in crossings
+   * - 0x01
+     - ``FRONTEND``
+     - rw
+     - 0x005F
+     - [3:0] tot_limit, [4] tw_enable, [8:5] tw_threshold
+   * - 0x02
+     - ``EVENT_LIMIT``
+     - rw
+     - 0
+     - [11:0] records per event, zero for none
+   * - 0x03
+     - ``WATCHDOG``
+     - rw
+     - 4000
+     - [15:0] crossings, zero disables
+   * - 0x04
+     - ``LINK``
+     - rw
+     - 2
+     - [1:0] lane mode, 0 one lane, 1 two, 2 four
+   * - 0x05
+     - ``MARKER_PERIOD``
+     - rw
+     - 1024
+     - [15:0] slots between markers
+   * - 0x06
+     - ``SERVICE_SLOTS``
+     - rw
+     - 32
+     - [7:0] blocks per service block under load
+   * - 0x07
+     - ``STATUS_PERIOD``
+     - rw
+     - 0
+     - [15:0] crossings between status blocks
+   * - 0x08
+     - ``CMD_LOCK``
+     - rw
+     - 0x0084
+     - [3:0] lock_syncs, [7:4] unlock_invalids
+   * - 0x09
+     - ``CAL``
+     - rw
+     - 0x0010
+     - [7:0] cal_delay in crossings, [12:8] fine-delay code
+   * - 0x0A
+     - ``ADC_ENABLE``
+     - rw
+     - 0
+     - [7:0] enabled channels
+   * - 0x0B
+     - ``ADC_INTERVAL``
+     - rw
+     - 0
+     - [15:0] crossings between conversions, zero stops
+   * - 0x10 to 0x13
+     - ``PIX_COLS_0`` to ``_3``
+     - rw
+     - 0
+     - core-column mask, 16 columns each, column 0 in bit 0 of ``PIX_COLS_0``
+   * - 0x14
+     - ``PIX_ROW``
+     - rw
+     - 0
+     - [8:0] pixel row
+   * - 0x15
+     - ``PIX_MASK``
+     - rw
+     - 0
+     - [7:0] pixel columns inside each selected core column
+   * - 0x16
+     - ``PIX_DATA``
+     - rw
+     - 0
+     - [4:0] threshold trim, [8:5] feedback trim, [9] enable, [10] injection,
+       [11] hit-OR
+   * - 0x17
+     - ``PIX_READ_COL``
+     - rw
+     - 0
+     - [8:0] pixel column to read
+   * - 0x18
+     - ``PIX_CMD``
+     - w
+     - 0
+     - [0] write, [1] read, reads as zero
+   * - 0x19
+     - ``PIX_READ_DATA``
+     - r
+     - 0
+     - [11:0] configuration, [15] valid
+   * - 0x1A
+     - ``PIX_FIELDS``
+     - rw
+     - 0
+     - [11:0] bits of ``PIX_DATA`` that a write changes
+   * - 0x20
+     - ``STATUS``
+     - r
+     - 0
+     - [0] command lock
+   * - 0x21, 0x22
+     - ``LOSS_LO``, ``LOSS_HI``
+     - r
+     - 0
+     - lost pixel hits, 32 bits
+   * - 0x23
+     - ``SEU_REGS``
+     - r
+     - 0
+     - register-file corrections
+   * - 0x24
+     - ``SEU_LOGIC``
+     - r
+     - 0
+     - corrections in the triplicated control state
+   * - 0x25
+     - ``CMD_INVALID``
+     - r
+     - 0
+     - dropped frames
+   * - 0x26
+     - ``CMD_PROTOCOL``
+     - r
+     - 0
+     - abandoned commands and stray data frames
+   * - 0x27
+     - ``TRIG_LOST``
+     - r
+     - 0
+     - dropped trigger frames
+   * - 0x28
+     - ``EMPTY_EVENTS``
+     - r
+     - 0
+     - events without a tag
+   * - 0x29
+     - ``TRUNCATED``
+     - r
+     - 0
+     - events over the size limit
+   * - 0x2A
+     - ``DUPLICATES``
+     - r
+     - 0
+     - suppressed records
+   * - 0x2B
+     - ``WATCHDOG_EVENTS``
+     - r
+     - 0
+     - events flagged by the watchdog
+   * - 0x2C
+     - ``UNDEFINED``
+     - r
+     - 0
+     - accesses to undefined addresses
+   * - 0x2D
+     - ``L1ID``
+     - r
+     - 0
+     - next L1ID
+   * - 0x2E
+     - ``BCID``
+     - r
+     - 0
+     - current BCID
+   * - 0x30 to 0x37
+     - ``ADC_RESULT_0`` to ``_7``
+     - r
+     - 0
+     - [11:0] latest conversion of each channel
+
+A register write takes effect within four crossings of its decision crossing.
+A write and a scrub that meet on one register in one cycle leave the written
+value in all three copies. A read and a write of the same register in one
+crossing cannot occur, because frames are decided one at a time.
+
+Pixel configuration
+~~~~~~~~~~~~~~~~~~~
+
+Every pixel holds a ``pixel_cfg_t``: threshold trim (5 bits), feedback trim (4),
+enable, injection enable and hit-OR enable. After reset every pixel is enabled
+and every other field is zero. ``pixel_analog_o`` carries the trims and the
+injection enable of every pixel.
+
+- Writing ``PIX_CMD`` bit 0 writes the pixels in row ``PIX_ROW`` of every core
+  column selected by ``PIX_COLS`` and every pixel column selected by
+  ``PIX_MASK``. Only the bits set in ``PIX_FIELDS`` take the value of
+  ``PIX_DATA``.
+- Writing ``PIX_CMD`` bit 1 clears ``PIX_READ_DATA``, then loads it with the
+  configuration of the pixel at (``PIX_ROW``, ``PIX_READ_COL``) and sets its
+  valid bit.
+
+Both complete within 64 clocks, less than the time of the shortest following
+register command, so pixel operations never overlap.
+
+Calibration, hit-OR and ADC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A calibration command decided in crossing ``d`` raises ``cal_inject_o`` for
+  the whole of crossing ``d + 1 + cal_delay``, with ``cal_fine_delay_o`` held at
+  the fine-delay code. The front end injects charge into every pixel with the
+  injection enable set.
+- ``hit_or_o[g]`` is high during crossing ``n+2`` when a pixel of group ``g`` with
+  hit-OR enabled sampled one in crossing ``n``. Group ``g`` is
+  ``2*(row mod 2) + (col mod 2)``.
+- The ADC sequencer starts one conversion every ``adc_interval`` crossings on
+  the next enabled channel in ascending order, wrapping. It drives
+  ``adc_select_o`` and pulses ``adc_start_o`` for one clock. The result with
+  ``adc_valid_i`` is stored in ``ADC_RESULT`` of that channel. A start waits
+  until the previous conversion has returned. Channel 7 is the temperature
+  sensor.
+
+Triplication
+------------
+
+The control state of the command decoder, the trigger and tag manager, the
+event builder and the register file, and the token state of the column heads
+and cores, is held in triplicated registers that are voted and scrubbed every
+cycle. Every correction outside the register file counts in ``SEU_LOGIC``. Data
+storage is not triplicated. The wrapper marks its three copies to be kept, so
+synthesis cannot merge them.
+
+Internal interfaces
+-------------------
+
+The units meet on the signals below. Every transfer with valid and ready moves
+on a clock edge where both are high, and valid holds its data until then.
+``bx_strobe`` is the periphery's phase-7 strobe. Pulses last one clock.
+
+.. list-table:: Periphery units
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signals
+   * - ``omr_cmd_decoder``
+     - ``omr_trigger_manager``
+     - ``trigger_valid``, ``trigger_pattern[3:0]``, ``trigger_tag[4:0]``, ``ecr``,
+       ``bcr``, all pulses in the decision crossing, in frame order
+   * - ``omr_cmd_decoder``
+     - ``omr_global_regs``
+     - ``reg_req`` (``reg_req_t``, write or read pulse), ``locked``, error pulses
+   * - ``omr_cmd_decoder``
+     - ``omr_cal_sequencer``
+     - ``cal`` pulse
+   * - ``omr_trigger_manager``
+     - ``omr_matrix``
+     - ``bcast_t`` trigger, strobe and expiry fields
+   * - ``omr_trigger_manager``
+     - ``omr_event_builder``
+     - ``desc_valid``, ``desc`` (``event_desc_t``), ``desc_ready``
+   * - ``omr_event_builder``
+     - ``omr_trigger_manager``
+     - ``release_valid``, ``release_tag``, at most one per clock
+   * - ``omr_eoc_fifo``
+     - ``omr_merge_tree``
+     - per column ``tree_beat_t`` with valid and ready
+   * - ``omr_merge_tree``
+     - ``omr_event_builder``
+     - root ``tree_beat_t`` with valid and ready
+   * - ``omr_event_builder``
+     - ``omr_formatter``
+     - ``evt_beat_t`` with valid and ready
+   * - ``omr_global_regs``
+     - ``omr_formatter``
+     - ``readback_t`` with valid and ready
+   * - ``omr_formatter``
+     - ``omr_block_fifo``
+     - ``block_t`` with valid and ready
+   * - ``omr_block_fifo``
+     - ``omr_lanes``
+     - ``block_t`` with valid and ready
+   * - ``omr_global_regs``
+     - every unit
+     - ``omr_cfg_t``
+   * - every unit
+     - ``omr_global_regs``
+     - ``omr_monitor_t`` pulses and values
+
+Matrix broadcast
+~~~~~~~~~~~~~~~~
+
+``bcast_t`` reaches every region and every column head exactly
+``BCAST_LATENCY`` (8) clocks after the periphery drives it, at every matrix
+size. The periphery therefore launches the strobe of crossing ``n`` in phase 7
+of crossing ``n-1`` with ``bx_stamp`` equal to ``n mod 512``, so that regions
+sample ``discriminator_i`` in phase 7 of crossing ``n`` and stamp its leading
+edges ``n``. ``expire_valid`` and ``trig_valid`` may be set in any clock, at
+most one trigger per crossing.
