@@ -556,7 +556,8 @@ may stand between any two blocks, including inside an event. While data blocks
 are waiting, at most one service block is sent in every ``service_slots``
 blocks written to the block FIFO, where values below 16 act as 16. A status
 block is queued every ``status_period`` crossings, and a period of zero sends
-none. Readback blocks are never dropped.
+none. Up to ``READBACK_DEPTH`` (16) readbacks wait for their slot. A read that
+finds the queue full is dropped and counted in ``CMD_PROTOCOL``.
 
 Lanes
 -----
@@ -833,7 +834,11 @@ Internal interfaces
 
 The units meet on the signals below. Every transfer with valid and ready moves
 on a clock edge where both are high, and valid holds its data until then.
-``bx_strobe`` is the periphery's phase-7 strobe. Pulses last one clock.
+``bx_strobe`` is the periphery's phase-7 strobe. Pulses last one clock. The
+command decoder raises its pulses ``DECODE_DELAY`` (2) clocks after the strobe
+that sampled the last nibble of the following type symbol, so in phase 1 of
+crossing ``c+3`` for a frame that ended in crossing ``c``. A BCR pulse in
+crossing ``x`` gives crossing ``x`` BCID zero.
 
 .. list-table:: Periphery units
    :header-rows: 1

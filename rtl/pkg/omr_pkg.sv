@@ -6,6 +6,7 @@ package omr_pkg;
   localparam int unsigned PHASE_W = 3;
   localparam int unsigned BCAST_LATENCY = 8;  // spine launch to region, in clocks
   localparam int unsigned RESET_STAGES = 4;  // reset distribution after the synchronizer
+  localparam int unsigned DECODE_DELAY = 2;  // decision strobe to command pulse, in clocks
 
   // CROSSING COUNTERS
   localparam int unsigned STAMP_W = 9;
@@ -51,6 +52,7 @@ package omr_pkg;
   localparam int unsigned EOC_FIFO_DEPTH = 16;
   localparam int unsigned EVENT_FIFO_DEPTH = 64;
   localparam int unsigned MIN_SERVICE_SLOTS = 16;
+  localparam int unsigned READBACK_DEPTH = 16;
 
   // REGISTERS
   localparam int unsigned REG_ADDR_W = 8;
