@@ -299,7 +299,7 @@ package omr_pkg;
 
   // MONITORING INTO THE REGISTER FILE
   localparam int unsigned SEU_SOURCES = 4;  // decoder, trigger manager, event builder, matrix tokens
-  localparam int unsigned LOSS_SUM_W = 16;  // lost hits summed over the columns, per clock
+  localparam int unsigned LOSS_SUM_W = 18;  // lost hits summed over the columns, per clock
 
   typedef struct packed {
     logic                   cmd_locked;

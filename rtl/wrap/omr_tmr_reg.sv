@@ -10,32 +10,49 @@ module omr_tmr_reg #(
     input  logic             en_i,
     input  logic [WIDTH-1:0] d_i,
     output logic [WIDTH-1:0] q_o,
-    output logic             corrected_o  // a copy disagreed and was rewritten
+    output logic             corrected_o  // a copy disagreed and is rewritten
 );
 
   // COPIES
-  // The keep attribute stops synthesis from merging the copies, which have
-  // identical inputs and would otherwise collapse into one flop and a wire.
-  (* keep *) logic [WIDTH-1:0] copy_a_q;
-  (* keep *) logic [WIDTH-1:0] copy_b_q;
-  (* keep *) logic [WIDTH-1:0] copy_c_q;
+  // An upset is injected in a testbench through u_copy_a.value_q and its twins.
+  logic [WIDTH-1:0] copy_a_q;
+  logic [WIDTH-1:0] copy_b_q;
+  logic [WIDTH-1:0] copy_c_q;
   logic [WIDTH-1:0] voted;
   logic [WIDTH-1:0] next_d;
 
-  assign voted = (copy_a_q & copy_b_q) | (copy_b_q & copy_c_q) | (copy_a_q & copy_c_q);
+  assign voted  = (copy_a_q & copy_b_q) | (copy_b_q & copy_c_q) | (copy_a_q & copy_c_q);
   assign next_d = en_i ? d_i : voted;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_a_q <= RESET_VALUE;
-      copy_b_q <= RESET_VALUE;
-      copy_c_q <= RESET_VALUE;
-    end else begin
-      copy_a_q <= next_d;
-      copy_b_q <= next_d;
-      copy_c_q <= next_d;
-    end
-  end
+  omr_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy_a (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (next_d),
+      .q_o   (copy_a_q)
+  );
+
+  omr_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy_b (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (next_d),
+      .q_o   (copy_b_q)
+  );
+
+  omr_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+  ) u_copy_c (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (next_d),
+      .q_o   (copy_c_q)
+  );
 
   assign q_o = voted;
   assign corrected_o = (copy_a_q != copy_b_q) || (copy_b_q != copy_c_q);

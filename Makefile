@@ -1,0 +1,18 @@
+OMR_ROOT := $(CURDIR)
+export OMR_ROOT
+
+.PHONY: all lint test elab clean
+
+all: lint elab test
+
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh
+
+test:
+	scripts/run_tests.sh
+
+clean:
+	rm -rf build

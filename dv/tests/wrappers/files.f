@@ -1,0 +1,1 @@
+${OMR_ROOT}/dv/tests/wrappers/tb_wrappers.sv

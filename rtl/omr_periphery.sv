@@ -1,0 +1,355 @@
+// Periphery: command path, triggers, event building, formatting, lanes and registers.
+`include "omr_assert.svh"
+
+module omr_periphery
+  import omr_pkg::*;
+#(
+    parameter int unsigned CORE_ROWS = 48,
+    parameter int unsigned CORE_COLS = 56,
+    parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned MAX_LATENCY = 500
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic        [      CHIP_ID_W-1:0]     chip_id_i,
+    input  logic        [                3:0]     cmd_nibble_i,
+    output logic                                  bx_clk_o,
+    output logic        [          LANES-1:0][LANE_WORD_W-1:0] lane_word_o,
+    output logic                                  cal_inject_o,
+    output logic        [     CAL_FINE_W-1:0]     cal_fine_delay_o,
+    output logic        [                2:0]     adc_select_o,
+    output logic                                  adc_start_o,
+    input  logic                                  adc_valid_i,
+    input  logic        [          ADC_W-1:0]     adc_data_i,
+    output bcast_t                                bcast_o,
+    input  logic        [      CORE_COLS-1:0]     col_valid_i,
+    input  col_word_t   [      CORE_COLS-1:0]     col_word_i,
+    output logic        [      CORE_COLS-1:0]     col_ready_o,
+    input  logic        [      CORE_COLS-1:0][     LOSS_W-1:0] col_lost_i,
+    input  pixcfg_rsp_t                           pixcfg_rsp_i,
+    input  logic                                  matrix_seu_i
+);
+
+  `OMR_ASSERT_INIT(a_rows_used, CORE_ROWS <= MAX_CORE_ROWS)
+
+  // RESET DISTRIBUTION
+  // Same depth as the matrix distribution, so both sides leave reset together.
+  logic rst_n;
+
+  omr_reset_sync #(
+      .STAGES(RESET_STAGES)
+  ) u_reset_pipe (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  logic [CHIP_ID_W-1:0] chip_id;
+
+  omr_bit_sync #(
+      .WIDTH(CHIP_ID_W)
+  ) u_chip_id_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (chip_id_i),
+      .q_o   (chip_id)
+  );
+
+  // CONFIGURATION AND MONITORING
+  omr_cfg_t     cfg;
+  omr_monitor_t monitor;
+  status_t      status;
+  pixcfg_req_t  pixcfg_req;
+
+  // CROSSING CLOCK
+  logic [PHASE_W-1:0] phase;
+  logic               bx_strobe;
+
+  // COMMAND DECODER
+  logic                  trigger_valid;
+  logic [PATTERN_W-1:0]  trigger_pattern;
+  logic [TRIG_TAG_W-1:0] trigger_tag;
+  logic                  ecr;
+  logic                  bcr;
+  logic                  cal;
+  reg_req_t              reg_req;
+  logic                  cmd_locked;
+  logic                  cmd_invalid;
+  logic                  cmd_protocol;
+  logic                  trig_lost;
+  logic                  cmd_seu;
+
+  omr_cmd_decoder u_cmd_decoder (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .bx_strobe_i      (bx_strobe),
+      .nibble_i         (cmd_nibble_i),
+      .chip_id_i        (chip_id),
+      .lock_syncs_i     (cfg.lock_syncs),
+      .unlock_invalids_i(cfg.unlock_invalids),
+      .trigger_valid_o  (trigger_valid),
+      .trigger_pattern_o(trigger_pattern),
+      .trigger_tag_o    (trigger_tag),
+      .ecr_o            (ecr),
+      .bcr_o            (bcr),
+      .cal_o            (cal),
+      .reg_req_o        (reg_req),
+      .locked_o         (cmd_locked),
+      .invalid_o        (cmd_invalid),
+      .protocol_o       (cmd_protocol),
+      .trig_lost_o      (trig_lost),
+      .seu_o            (cmd_seu)
+  );
+
+  // TRIGGER AND TAG MANAGER
+  bcast_t                trigger_bcast;
+  logic                  desc_valid;
+  logic                  desc_ready;
+  event_desc_t           desc;
+  logic                  release_valid;
+  logic [     TAG_W-1:0] release_tag;
+  logic                  empty_event;
+  logic [    L1ID_W-1:0] l1id;
+  logic [    BCID_W-1:0] bcid;
+  logic                  trigger_seu;
+
+  omr_trigger_manager #(
+      .NUM_TAGS   (NUM_TAGS),
+      .MAX_LATENCY(MAX_LATENCY)
+  ) u_trigger_manager (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .phase_o          (phase),
+      .bx_strobe_o      (bx_strobe),
+      .bx_clk_o         (bx_clk_o),
+      .trigger_valid_i  (trigger_valid),
+      .trigger_pattern_i(trigger_pattern),
+      .trigger_tag_i    (trigger_tag),
+      .ecr_i            (ecr),
+      .bcr_i            (bcr),
+      .latency_i        (cfg.latency),
+      .bcast_o          (trigger_bcast),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .desc_ready_i     (desc_ready),
+      .release_valid_i  (release_valid),
+      .release_tag_i    (release_tag),
+      .empty_event_o    (empty_event),
+      .l1id_o           (l1id),
+      .bcid_o           (bcid),
+      .seu_o            (trigger_seu)
+  );
+
+  // BROADCAST
+  // Settings and pixel requests ride the spine beside the trigger fields.
+  always_comb begin
+    bcast_o              = trigger_bcast;
+    bcast_o.tot_limit    = cfg.tot_limit;
+    bcast_o.tw_enable    = cfg.tw_enable;
+    bcast_o.tw_threshold = cfg.tw_threshold;
+    bcast_o.pixcfg       = pixcfg_req;
+  end
+
+  // END OF COLUMN
+  logic       [CORE_COLS-1:0] leaf_valid;
+  logic       [CORE_COLS-1:0] leaf_ready;
+  tree_beat_t [CORE_COLS-1:0] leaf;
+
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_eoc
+    omr_eoc_fifo #(
+        .COLUMN(column)
+    ) u_eoc_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .col_valid_i (col_valid_i[column]),
+        .col_word_i  (col_word_i[column]),
+        .col_ready_o (col_ready_o[column]),
+        .beat_valid_o(leaf_valid[column]),
+        .beat_o      (leaf[column]),
+        .beat_ready_i(leaf_ready[column])
+    );
+  end
+
+  logic       root_valid;
+  logic       root_ready;
+  tree_beat_t root;
+
+  omr_merge_tree #(
+      .CORE_COLS(CORE_COLS)
+  ) u_merge_tree (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .leaf_valid_i(leaf_valid),
+      .leaf_i      (leaf),
+      .leaf_ready_o(leaf_ready),
+      .root_valid_o(root_valid),
+      .root_o      (root),
+      .root_ready_i(root_ready)
+  );
+
+  // EVENT BUILDER
+  logic      evt_valid;
+  logic      evt_ready;
+  evt_beat_t evt;
+  logic      truncated;
+  logic      duplicate;
+  logic      watchdog;
+  logic      builder_seu;
+
+  omr_event_builder #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_event_builder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .bx_strobe_i     (bx_strobe),
+      .desc_valid_i    (desc_valid),
+      .desc_i          (desc),
+      .desc_ready_o    (desc_ready),
+      .root_valid_i    (root_valid),
+      .root_i          (root),
+      .root_ready_o    (root_ready),
+      .evt_valid_o     (evt_valid),
+      .evt_o           (evt),
+      .evt_ready_i     (evt_ready),
+      .release_valid_o (release_valid),
+      .release_tag_o   (release_tag),
+      .event_limit_i   (cfg.event_limit),
+      .watchdog_limit_i(cfg.watchdog_limit),
+      .truncated_o     (truncated),
+      .duplicate_o     (duplicate),
+      .watchdog_o      (watchdog),
+      .seu_o           (builder_seu)
+  );
+
+  // FORMATTER
+  logic      readback_valid;
+  logic      readback_ready;
+  readback_t readback;
+  logic      block_valid;
+  logic      block_ready;
+  block_t    block;
+
+  omr_formatter u_formatter (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .bx_strobe_i     (bx_strobe),
+      .chip_id_i       (chip_id),
+      .evt_valid_i     (evt_valid),
+      .evt_i           (evt),
+      .evt_ready_o     (evt_ready),
+      .readback_valid_i(readback_valid),
+      .readback_i      (readback),
+      .readback_ready_o(readback_ready),
+      .status_i        (status),
+      .service_slots_i (cfg.service_slots),
+      .status_period_i (cfg.status_period),
+      .block_valid_o   (block_valid),
+      .block_o         (block),
+      .block_ready_i   (block_ready)
+  );
+
+  logic   lane_block_valid;
+  logic   lane_block_ready;
+  block_t lane_block;
+
+  omr_block_fifo u_block_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .push_valid_i(block_valid),
+      .push_block_i(block),
+      .push_ready_o(block_ready),
+      .pop_valid_o (lane_block_valid),
+      .pop_block_o (lane_block),
+      .pop_ready_i (lane_block_ready)
+  );
+
+  // LANES
+  omr_lanes u_lanes (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .bx_strobe_i    (bx_strobe),
+      .lane_mode_i    (cfg.lane_mode),
+      .marker_period_i(cfg.marker_period),
+      .block_valid_i  (lane_block_valid),
+      .block_i        (lane_block),
+      .block_ready_o  (lane_block_ready),
+      .lane_word_o    (lane_word_o)
+  );
+
+  // REGISTERS
+  logic [ADC_CHANNELS-1:0][ADC_W-1:0] adc_result;
+  logic [LOSS_SUM_W-1:0] lost_hits;
+
+  omr_loss_sum #(
+      .CORE_COLS(CORE_COLS)
+  ) u_loss_sum (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .col_lost_i(col_lost_i),
+      .lost_o    (lost_hits)
+  );
+
+  always_comb begin
+    monitor              = '0;
+    monitor.cmd_locked   = cmd_locked;
+    monitor.cmd_invalid  = cmd_invalid;
+    monitor.cmd_protocol = cmd_protocol;
+    monitor.trig_lost    = trig_lost;
+    monitor.empty_event  = empty_event;
+    monitor.truncated    = truncated;
+    monitor.duplicate    = duplicate;
+    monitor.watchdog     = watchdog;
+    monitor.seu          = {matrix_seu_i, builder_seu, trigger_seu, cmd_seu};
+    monitor.lost_hits    = lost_hits;
+    monitor.l1id         = l1id;
+    monitor.bcid         = bcid;
+  end
+
+  omr_global_regs #(
+      .CORE_COLS  (CORE_COLS),
+      .MAX_LATENCY(MAX_LATENCY)
+  ) u_global_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .reg_req_i       (reg_req),
+      .cfg_o           (cfg),
+      .monitor_i       (monitor),
+      .adc_result_i    (adc_result),
+      .pixcfg_rsp_i    (pixcfg_rsp_i),
+      .pixcfg_req_o    (pixcfg_req),
+      .readback_valid_o(readback_valid),
+      .readback_o      (readback),
+      .readback_ready_i(readback_ready),
+      .status_o        (status),
+      .seu_o           ()
+  );
+
+  // CALIBRATION AND MONITORING
+  omr_cal_sequencer u_cal_sequencer (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .bx_strobe_i     (bx_strobe),
+      .cal_i           (cal),
+      .cal_delay_i     (cfg.cal_delay),
+      .cal_fine_delay_i(cfg.cal_fine_delay),
+      .cal_inject_o    (cal_inject_o),
+      .cal_fine_delay_o(cal_fine_delay_o)
+  );
+
+  omr_adc_sequencer u_adc_sequencer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .bx_strobe_i   (bx_strobe),
+      .adc_enable_i  (cfg.adc_enable),
+      .adc_interval_i(cfg.adc_interval),
+      .adc_select_o  (adc_select_o),
+      .adc_start_o   (adc_start_o),
+      .adc_valid_i   (adc_valid_i),
+      .adc_data_i    (adc_data_i),
+      .adc_result_o  (adc_result)
+  );
+
+  `OMR_ASSERT_KNOWN(a_strobe_known, bx_strobe, clk_i, rst_n)
+  `OMR_ASSERT(a_strobe_phase, bx_strobe == (phase == PHASE_W'(PHASES - 1)), clk_i, rst_n)
+
+endmodule

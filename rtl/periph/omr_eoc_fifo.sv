@@ -1,0 +1,122 @@
+// End-of-column buffer that tags records with their column and feeds one merge-tree leaf.
+`include "omr_assert.svh"
+
+module omr_eoc_fifo
+  import omr_pkg::*;
+#(
+    parameter int unsigned COLUMN = 0
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       col_valid_i,
+    input  col_word_t  col_word_i,
+    output logic       col_ready_o,
+    output logic       beat_valid_o,
+    output tree_beat_t beat_o,
+    input  logic       beat_ready_i
+);
+
+  localparam int unsigned DEPTH = EOC_FIFO_DEPTH;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
+
+  `OMR_ASSERT_INIT(a_depth_pow2, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+  `OMR_ASSERT_INIT(a_column_range, COLUMN < (1 << COL_W))
+
+  // STORAGE AND POINTERS
+  col_word_t                 mem_q          [DEPTH];
+  logic      [  PTR_W-1:0]   write_ptr_q;
+  logic      [  PTR_W-1:0]   read_ptr_q;
+  logic      [ FILL_W-1:0]   fill_q;
+  logic      [ FILL_W-1:0]   fill_d;
+  logic                      held_q;  // beat shown last clock and not taken
+  logic                      held_pair_q;
+  logic                      push;
+  logic                      pop;
+  logic                      pair;
+  col_word_t                 first_word;
+  col_word_t                 second_word;
+
+  assign col_ready_o = (fill_q != FILL_W'(DEPTH));
+  assign push = col_valid_i && col_ready_o;
+
+  assign first_word = mem_q[read_ptr_q];
+  assign second_word = mem_q[read_ptr_q+1'b1];
+
+  // OUTPUT BEAT
+  // A beat that waits keeps its size, even when a second word lands behind
+  // a lone first word, because valid must hold its data until taken.
+  assign pair = held_q ? held_pair_q : (fill_q >= FILL_W'(2)) && !first_word.token;
+  assign beat_valid_o = (fill_q != '0);
+  assign pop = beat_valid_o && beat_ready_i;
+
+  function automatic tree_word_t to_tree(col_word_t word);
+    tree_word_t tree;
+    tree.token    = word.token;
+    tree.stale    = word.stale;
+    tree.tag      = word.tag;
+    tree.column   = word.token ? '0 : COL_W'(COLUMN);
+    tree.core_row = word.core_row;
+    tree.region   = word.region;
+    tree.hit_map  = word.hit_map;
+    tree.tot      = word.tot;
+    return tree;
+  endfunction
+
+  always_comb begin
+    beat_o.valid   = {pair, beat_valid_o};
+    beat_o.word[0] = to_tree(first_word);
+    beat_o.word[1] = to_tree(second_word);
+  end
+
+  // FILL LEVEL
+  always_comb begin
+    fill_d = fill_q;
+    if (push) begin
+      fill_d = fill_d + 1'b1;
+    end
+    if (pop) begin
+      fill_d = fill_d - (pair ? FILL_W'(2) : FILL_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      fill_q      <= '0;
+      held_q      <= 1'b0;
+      held_pair_q <= 1'b0;
+    end else begin
+      fill_q      <= fill_d;
+      held_q      <= beat_valid_o && !beat_ready_i;
+      held_pair_q <= pair;
+      if (push) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_q <= read_ptr_q + (pair ? PTR_W'(2) : PTR_W'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      mem_q[write_ptr_q] <= col_word_i;
+    end
+  end
+
+  // ASSERTIONS
+  `OMR_ASSERT(a_fill_range, fill_q <= FILL_W'(DEPTH), clk_i, rst_ni)
+  `OMR_ASSERT(a_col_stable, col_valid_i && !col_ready_o |=> col_valid_i && $stable(col_word_i),
+              clk_i, rst_ni)
+  `OMR_ASSERT(a_beat_stable,
+              beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o.valid)
+                  && $stable(beat_o.word[0]) && (!pair || $stable(beat_o.word[1])),
+              clk_i, rst_ni)
+  `OMR_ASSERT(a_token_last, !(pair && first_word.token), clk_i, rst_ni)
+  `OMR_ASSERT(a_pair_filled, !(beat_valid_o && pair) || fill_q >= FILL_W'(2), clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_col_valid_known, col_valid_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_beat_ready_known, beat_ready_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,112 @@
+// Two-input merge node: left records, then right records, then one token per tag.
+`include "omr_assert.svh"
+
+module omr_merge_node
+  import omr_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       left_valid_i,
+    input  tree_beat_t left_i,
+    output logic       left_ready_o,
+    input  logic       right_valid_i,
+    input  tree_beat_t right_i,
+    output logic       right_ready_o,
+    output logic       out_valid_o,
+    output tree_beat_t out_o,
+    input  logic       out_ready_i
+);
+
+  // BEAT DECODE
+  logic left_lone_token;
+  logic left_token_second;
+  logic right_token;
+
+  assign left_lone_token = left_i.valid[0] && left_i.word[0].token;
+  assign left_token_second = left_i.valid[1] && left_i.word[1].token;
+  assign right_token = (right_i.valid[0] && right_i.word[0].token)
+      || (right_i.valid[1] && right_i.word[1].token);
+
+  // SELECTION
+  logic       right_phase_q;  // left token of this tag already taken
+  logic       right_phase_d;
+  logic       push_valid;
+  logic       push_ready;
+  tree_beat_t push_beat;
+
+  always_comb begin
+    left_ready_o  = 1'b0;
+    right_ready_o = 1'b0;
+    push_valid    = 1'b0;
+    push_beat     = left_i;
+    right_phase_d = right_phase_q;
+
+    if (!right_phase_q) begin
+      if (left_valid_i && left_lone_token) begin
+        // The left token is dropped without needing output space. The right
+        // beat goes out in the same clock, so an empty tag costs one clock.
+        left_ready_o  = 1'b1;
+        right_phase_d = 1'b1;
+        if (right_valid_i && push_ready) begin
+          right_ready_o = 1'b1;
+          push_valid    = 1'b1;
+          push_beat     = right_i;
+          right_phase_d = !right_token;
+        end
+      end else if (left_valid_i && push_ready) begin
+        left_ready_o       = 1'b1;
+        push_valid         = 1'b1;
+        push_beat.valid[1] = left_i.valid[1] && !left_token_second;
+        right_phase_d      = left_token_second;
+      end
+    end else if (right_valid_i && push_ready) begin
+      right_ready_o = 1'b1;
+      push_valid    = 1'b1;
+      push_beat     = right_i;
+      right_phase_d = !right_token;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      right_phase_q <= 1'b0;
+    end else begin
+      right_phase_q <= right_phase_d;
+    end
+  end
+
+  // OUTPUT REGISTER
+  omr_skid #(
+      .T(tree_beat_t)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (push_valid),
+      .in_ready_o (push_ready),
+      .in_data_i  (push_beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o)
+  );
+
+  // ASSERTIONS
+  `OMR_ASSERT(a_left_stable,
+              left_valid_i && !left_ready_o |=> left_valid_i && $stable(left_i.valid)
+                  && $stable(left_i.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_right_stable,
+              right_valid_i && !right_ready_o |=> right_valid_i && $stable(right_i.valid)
+                  && $stable(right_i.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_left_beat_shape,
+              !left_valid_i || (left_i.valid[0] && !(left_lone_token && left_i.valid[1])), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_right_beat_shape,
+              !right_valid_i || (right_i.valid[0]
+                  && !(right_i.word[0].token && right_i.valid[1])), clk_i, rst_ni)
+  `OMR_ASSERT(a_push_nonempty, !push_valid || push_beat.valid[0], clk_i, rst_ni)
+  `OMR_ASSERT(a_out_shape,
+              !out_valid_o || (out_o.valid[0] && !(out_o.word[0].token && out_o.valid[1])),
+              clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_phase_known, right_phase_q, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_ready_known, out_ready_i, clk_i, rst_ni)
+
+endmodule
