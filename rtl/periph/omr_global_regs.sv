@@ -4,22 +4,22 @@
 module omr_global_regs
   import omr_pkg::*;
 #(
-    parameter int unsigned CORE_COLS = 56,
+    parameter int unsigned CORE_COLS   = 56,
     parameter int unsigned MAX_LATENCY = 500
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  reg_req_t                                reg_req_i,
-    output omr_cfg_t                                cfg_o,
-    input  omr_monitor_t                            monitor_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  reg_req_t                                   reg_req_i,
+    output omr_cfg_t                                   cfg_o,
+    input  omr_monitor_t                               monitor_i,
     input  logic         [ADC_CHANNELS-1:0][ADC_W-1:0] adc_result_i,
-    input  pixcfg_rsp_t                             pixcfg_rsp_i,
-    output pixcfg_req_t                             pixcfg_req_o,
-    output logic                                    readback_valid_o,
-    output readback_t                               readback_o,
-    input  logic                                    readback_ready_i,
-    output status_t                                 status_o,
-    output logic                                    seu_o
+    input  pixcfg_rsp_t                                pixcfg_rsp_i,
+    output pixcfg_req_t                                pixcfg_req_o,
+    output logic                                       readback_valid_o,
+    output readback_t                                  readback_o,
+    input  logic                                       readback_ready_i,
+    output status_t                                    status_o,
+    output logic                                       seu_o
 );
 
   `OMR_ASSERT_INIT(a_core_cols, CORE_COLS >= 1 && CORE_COLS <= MAX_CORE_COLS)
@@ -142,8 +142,8 @@ module omr_global_regs
   } queue_state_t;
 
   typedef struct packed {
-    logic             valid;
-    pixel_cfg_t       data;
+    logic       valid;
+    pixel_cfg_t data;
   } read_data_t;
 
   // REQUEST STAGE
@@ -161,10 +161,10 @@ module omr_global_regs
   end
 
   // WRITE DECODE
-  logic [RW_REGS-1:0]                   rw_write;
-  logic [RW_REGS-1:0][REG_DATA_W-1:0]   rw_write_data;
-  logic [RW_REGS-1:0][REG_DATA_W-1:0]   rw_value;
-  logic [RW_REGS-1:0]                   rw_corrected;
+  logic [  RW_REGS-1:0]                 rw_write;
+  logic [  RW_REGS-1:0][REG_DATA_W-1:0] rw_write_data;
+  logic [  RW_REGS-1:0][REG_DATA_W-1:0] rw_value;
+  logic [  RW_REGS-1:0]                 rw_corrected;
   logic [COLS_REGS-1:0]                 cols_write;
   logic                                 pix_cmd_write;
   logic                                 write_undefined;
@@ -178,7 +178,7 @@ module omr_global_regs
       cols_write[index] = request_q.write &&
           (request_q.addr == REG_PIX_COLS_0 + REG_ADDR_W'(index));
     end
-    pix_cmd_write = request_q.write && (request_q.addr == REG_PIX_CMD);
+    pix_cmd_write   = request_q.write && (request_q.addr == REG_PIX_CMD);
     write_undefined = request_q.write && !(|rw_write || |cols_write || pix_cmd_write);
 
     // Clamp on the whole written word, so 512 stores the maximum and not 0.
@@ -217,18 +217,16 @@ module omr_global_regs
   // CORE-COLUMN MASK
   // Only CORE_COLS bits are stored. The rest of PIX_COLS_0 to _3 reads as zero.
   logic [COLS_REGS*COLS_PER_REG-1:0] cols_wide;
-  logic [COLS_REGS*COLS_PER_REG-1:0] cols_wide_next;
-  logic [CORE_COLS-1:0]              cols_value;
+  logic [             CORE_COLS-1:0] cols_value;
+  logic [             CORE_COLS-1:0] cols_next;
   logic                              cols_corrected;
 
   assign cols_wide = (COLS_REGS * COLS_PER_REG)'(cols_value);
 
   always_comb begin
-    cols_wide_next = cols_wide;
-    for (int index = 0; index < COLS_REGS; index++) begin
-      if (cols_write[index]) begin
-        cols_wide_next[index*COLS_PER_REG+:COLS_PER_REG] = request_q.data;
-      end
+    for (int column = 0; column < CORE_COLS; column++) begin
+      cols_next[column] = cols_write[column/COLS_PER_REG] ?
+          request_q.data[column%COLS_PER_REG] : cols_value[column];
     end
   end
 
@@ -239,7 +237,7 @@ module omr_global_regs
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .en_i       (|cols_write),
-      .d_i        (cols_wide_next[CORE_COLS-1:0]),
+      .d_i        (cols_next),
       .q_o        (cols_value),
       .corrected_o(cols_corrected)
   );
@@ -313,36 +311,39 @@ module omr_global_regs
   // EVENT COUNTERS
   // Every counter is triplicated and rewritten each clock from its voted value,
   // which also scrubs it.
-  logic [COUNTERS-1:0][COUNTER_W-1:0]   counter_value;
-  logic [COUNTERS-1:0][SEU_COUNT_W-1:0] counter_increment;
-  logic [COUNTERS-1:0]                  counter_corrected;
-  logic [SEU_COUNT_W-1:0]               seu_regs_count_q;
-  logic                                 queue_drop;
-  logic                                 read_undefined;
+  logic [   COUNTERS-1:0][  COUNTER_W-1:0] counter_value;
+  logic [   COUNTERS-1:0][SEU_COUNT_W-1:0] counter_increment;
+  logic [   COUNTERS-1:0]                  counter_corrected;
+  logic [SEU_COUNT_W-1:0]                  seu_regs_count_q;
+  logic                                    queue_drop;
+  logic                                    read_undefined;
 
   always_comb begin
     counter_increment                      = '0;
     counter_increment[CNT_SEU_REGS]        = seu_regs_count_q;
     counter_increment[CNT_CMD_INVALID]     = SEU_COUNT_W'(monitor_q.cmd_invalid);
-    counter_increment[CNT_CMD_PROTOCOL]    = SEU_COUNT_W'(monitor_q.cmd_protocol) +
-        SEU_COUNT_W'(queue_drop);
+    counter_increment[CNT_CMD_PROTOCOL]    = SEU_COUNT_W'(monitor_q.cmd_protocol);
     counter_increment[CNT_TRIG_LOST]       = SEU_COUNT_W'(monitor_q.trig_lost);
     counter_increment[CNT_EMPTY_EVENTS]    = SEU_COUNT_W'(monitor_q.empty_event);
     counter_increment[CNT_TRUNCATED]       = SEU_COUNT_W'(monitor_q.truncated);
     counter_increment[CNT_DUPLICATES]      = SEU_COUNT_W'(monitor_q.duplicate);
     counter_increment[CNT_WATCHDOG_EVENTS] = SEU_COUNT_W'(monitor_q.watchdog);
-    counter_increment[CNT_UNDEFINED]       = SEU_COUNT_W'(write_undefined) +
-        SEU_COUNT_W'(read_undefined);
+    counter_increment[CNT_UNDEFINED]       = SEU_COUNT_W'(write_undefined);
+
+    // second sources
+    counter_increment[CNT_CMD_PROTOCOL] += SEU_COUNT_W'(queue_drop);
+    counter_increment[CNT_UNDEFINED] += SEU_COUNT_W'(read_undefined);
     for (int source = 0; source < SEU_SOURCES; source++) begin
       counter_increment[CNT_SEU_LOGIC] += SEU_COUNT_W'(monitor_q.seu[source]);
     end
   end
 
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
-    logic [COUNTER_W:0]   sum;
+    logic [  COUNTER_W:0] sum;
     logic [COUNTER_W-1:0] next;
 
-    assign sum  = (COUNTER_W + 1)'(counter_value[index]) + (COUNTER_W + 1)'(counter_increment[index]);
+    assign sum = (COUNTER_W + 1)'(counter_value[index]) +
+        (COUNTER_W + 1)'(counter_increment[index]);
     assign next = sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
 
     omr_tmr_reg #(
@@ -389,21 +390,21 @@ module omr_global_regs
       read_table[1][index]   = cols_wide[index*COLS_PER_REG+:COLS_PER_REG];
       read_defined[1][index] = 1'b1;
     end
-    read_defined[1][REG_PIX_CMD[3:0]]       = 1'b1;
-    read_table[1][REG_PIX_READ_DATA[3:0]]   = {
+    read_defined[1][REG_PIX_CMD[3:0]] = 1'b1;
+    read_table[1][REG_PIX_READ_DATA[3:0]] = {
       read_data_value.valid, {(REG_DATA_W - 1 - PIXEL_CFG_W) {1'b0}}, read_data_value.data
     };
     read_defined[1][REG_PIX_READ_DATA[3:0]] = 1'b1;
 
-    read_table[2][REG_STATUS[3:0]]   = REG_DATA_W'(monitor_q.cmd_locked);
-    read_table[2][REG_LOSS_LO[3:0]]  = loss_value[15:0];
-    read_table[2][REG_LOSS_HI[3:0]]  = loss_value[31:16];
+    read_table[2][REG_STATUS[3:0]] = REG_DATA_W'(monitor_q.cmd_locked);
+    read_table[2][REG_LOSS_LO[3:0]] = loss_value[15:0];
+    read_table[2][REG_LOSS_HI[3:0]] = loss_value[31:16];
     for (int index = 0; index < COUNTERS; index++) begin
-      read_table[2][REG_SEU_REGS[3:0]+index] = counter_value[index];
+      read_table[2][int'(REG_SEU_REGS[3:0])+index] = counter_value[index];
     end
-    read_table[2][REG_L1ID[3:0]]     = monitor_q.l1id;
-    read_table[2][REG_BCID[3:0]]     = monitor_q.bcid;
-    for (int index = REG_STATUS[3:0]; index <= REG_BCID[3:0]; index++) begin
+    read_table[2][REG_L1ID[3:0]] = monitor_q.l1id;
+    read_table[2][REG_BCID[3:0]] = monitor_q.bcid;
+    for (int index = int'(REG_STATUS[3:0]); index <= int'(REG_BCID[3:0]); index++) begin
       read_defined[2][index] = 1'b1;
     end
 
@@ -416,13 +417,13 @@ module omr_global_regs
   // READ PIPELINE
   // The page select and the final mux sit in separate stages to keep the voter,
   // a 16-way mux and a 4-way mux out of one cycle.
-  logic                                   page_valid_q;
-  logic [REG_ADDR_W-1:0]                  page_addr_q;
-  logic [PAGES-1:0][REG_DATA_W-1:0]       page_data_q;
-  logic [PAGES-1:0]                       page_defined_q;
-  logic                                   read_valid_q;
-  logic                                   read_undefined_q;
-  readback_t                              read_result_q;
+  logic                                       page_valid_q;
+  logic      [REG_ADDR_W-1:0]                 page_addr_q;
+  logic      [     PAGES-1:0][REG_DATA_W-1:0] page_data_q;
+  logic      [     PAGES-1:0]                 page_defined_q;
+  logic                                       read_valid_q;
+  logic                                       read_undefined_q;
+  readback_t                                  read_result_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,7 +455,7 @@ module omr_global_regs
 
   // READBACK QUEUE
   // The pointers are triplicated, the entries are data and are not.
-  readback_t    queue_q[READBACK_DEPTH];
+  readback_t    queue_q         [READBACK_DEPTH];
   queue_state_t queue_value;
   queue_state_t queue_next;
   logic         queue_corrected;
@@ -510,7 +511,11 @@ module omr_global_regs
   logic                seu_q;
 
   assign corrected = {
-    rw_corrected, counter_corrected, cols_corrected, read_data_corrected, loss_corrected,
+    rw_corrected,
+    counter_corrected,
+    cols_corrected,
+    read_data_corrected,
+    loss_corrected,
     queue_corrected
   };
 
@@ -576,8 +581,8 @@ module omr_global_regs
               cfg_o.latency >= LATENCY_W'(MIN_LATENCY) && cfg_o.latency <= LATENCY_W'(MAX_LATENCY),
               clk_i, rst_ni)
   `OMR_ASSERT(a_lane_mode, cfg_o.lane_mode != lane_mode_e'(2'd3), clk_i, rst_ni)
-  `OMR_ASSERT(a_pixcfg_read_pulse, pixcfg_req_o.op == PIXCFG_READ |=> pixcfg_req_o.op == PIXCFG_NONE,
-              clk_i, rst_ni)
+  `OMR_ASSERT(a_pixcfg_read_pulse,
+              pixcfg_req_o.op == PIXCFG_READ |=> pixcfg_req_o.op == PIXCFG_NONE, clk_i, rst_ni)
   `OMR_ASSERT(a_pixcfg_write_pulse,
               pixcfg_req_o.op == PIXCFG_WRITE |=> pixcfg_req_o.op != PIXCFG_WRITE, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_readback_valid_known, readback_valid_o, clk_i, rst_ni)

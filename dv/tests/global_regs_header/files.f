@@ -1,0 +1,5 @@
+-CFLAGS -I${OMR_ROOT}/sw
+${OMR_ROOT}/rtl/periph/omr_global_regs.sv
+${OMR_ROOT}/dv/tests/global_regs/omr_regs_model_pkg.sv
+${OMR_ROOT}/dv/tests/global_regs_header/tb_global_regs_header.sv
+${OMR_ROOT}/dv/tests/global_regs_header/omr_regs_header.c
