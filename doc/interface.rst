@@ -604,7 +604,7 @@ and saturate, except the 32-bit lost-hit counter, which wraps.
    * - 0x00
      - ``LATENCY``
      - rw
-     - 500
+     - ``MAX_LATENCY``
      - [8:0] latency in crossings
    * - 0x01
      - ``FRONTEND``
@@ -783,6 +783,22 @@ A write and a scrub that meet on one register in one cycle leave the written
 value in all three copies. A read and a write of the same register in one
 crossing cannot occur, because frames are decided one at a time.
 
+- Bits outside the fields of the map are not stored and read as zero.
+  ``PIX_COLS_0`` to ``_3`` store only the bits of existing core columns.
+- The latency clamp applies to the whole 16-bit word, so a write of 512 stores
+  ``MAX_LATENCY``. ``LATENCY`` resets to ``MAX_LATENCY``. A lane mode of 3 is
+  stored as 2.
+- A readback enters the readback queue three clocks after its register
+  request. A read that finds the queue full is judged before a readback
+  leaving it in the same clock.
+- ``LOSS_LO`` and ``LOSS_HI`` are read separately, with no snapshot.
+- ``SEU_REGS`` counts every triplicated register of the file found with
+  disagreeing copies in a clock. This includes the counters, the readback-queue
+  pointers and ``PIX_READ_DATA``, and a correction that meets a write.
+  ``SEU_LOGIC`` adds the number of units reporting a correction in a clock.
+- Readback-queue entries, ``ADC_RESULT`` and registers that hold a value for
+  one clock are not triplicated.
+
 Pixel configuration
 ~~~~~~~~~~~~~~~~~~~
 
@@ -801,6 +817,9 @@ injection enable of every pixel.
 
 Both complete within 64 clocks, less than the time of the shortest following
 register command, so pixel operations never overlap.
+With both ``PIX_CMD`` bits set, the read request follows the write request on
+the next clock. ``PIX_READ_DATA`` is cleared on the clock the read request is
+sent, and every response loads it.
 
 Calibration, hit-OR and ADC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -818,6 +837,23 @@ Calibration, hit-OR and ADC
   ``adc_valid_i`` is stored in ``ADC_RESULT`` of that channel. A start waits
   until the previous conversion has returned. Channel 7 is the temperature
   sensor.
+- A ``cal_delay`` of zero acts as one. The delay and fine-delay code are taken
+  when the command arrives. A command that arrives while an injection is
+  pending restarts the sequence with its own values, and the pending injection
+  is not made. An injection under way completes. ``cal_fine_delay_o`` follows
+  the latest command but never changes inside an injection crossing.
+- While ``adc_interval`` is non-zero, a conversion falls due at the end of
+  every ``adc_interval``-th crossing, counted from reset or from a zero
+  interval. Lowering the interval below the count reached makes one due at the
+  end of the current crossing.
+- A due conversion asserts ``adc_start_o`` in phase 1 of the next crossing. If
+  the previous result is outstanding, it starts on the clock after
+  ``adc_valid_i``. Conversions due while one waits are merged, and one due with
+  no channel enabled, or left waiting when the interval is set to zero, is
+  dropped.
+- ``adc_select_o`` changes with ``adc_start_o`` and holds until the next start.
+  The first conversion after reset takes the lowest enabled channel.
+  ``adc_valid_i`` with no conversion outstanding is ignored.
 
 Triplication
 ------------
