@@ -546,7 +546,10 @@ records has no data blocks.
    * - then, for every record
      - hit map (4), then the ToT code (4) of each hit pixel, pixel 0 first
 
-For the first record the previous column is zero.
+For the first record the previous column is zero. Every field is written most
+significant bit first, so the hit map sends pixel 3 first. A record code is 9
+to 38 bits. The record count of the trailer is the number of records coded in
+the event's data blocks, modulo 4096.
 
 Service blocks
 ~~~~~~~~~~~~~~
@@ -556,7 +559,13 @@ may stand between any two blocks, including inside an event. While data blocks
 are waiting, at most one service block is sent in every ``service_slots``
 blocks written to the block FIFO, where values below 16 act as 16. A status
 block is queued every ``status_period`` crossings, and a period of zero sends
-none. Up to ``READBACK_DEPTH`` (16) readbacks wait for their slot. A read that
+none. A service block is written only when no data block waits, or when at
+least ``service_slots`` minus one other blocks have been written since the
+previous service block. A waiting status block and a waiting readback take
+turns. The status fields are sampled in the last clock of the crossing that
+completes the period, and the first status block comes ``status_period``
+crossings after reset or after a write of the period. At most one status block
+waits, and a newer one replaces it. Up to ``READBACK_DEPTH`` (16) readbacks wait for their slot. A read that
 finds the queue full is dropped and counted in ``CMD_PROTOCOL``.
 
 Lanes
@@ -575,6 +584,11 @@ All four lanes run in step and always transmit.
   by one per marker. Values below 16 act as 16.
 - A write of ``lane_mode`` takes effect at the next marker, which already
   carries the new mode. The receiver uses the mode of the latest marker.
+- The first block slot after reset carries a marker with count zero on every
+  lane. The count wraps at 2^16. Lane words of crossing 0 are zero. Slot ``k``
+  takes its blocks in crossing ``floor(66k/32)`` and sends its first bit in the
+  next crossing. Every block a lane sends is scrambled, idle and marker blocks
+  included.
 
 A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
 scrambled payload from bit 63 down. The payload passes the self-synchronizing
@@ -936,3 +950,5 @@ of crossing ``n-1`` with ``bx_stamp`` equal to ``n mod 512``, so that regions
 sample ``discriminator_i`` in phase 7 of crossing ``n`` and stamp its leading
 edges ``n``. ``expire_valid`` and ``trig_valid`` may be set in any clock, at
 most one trigger per crossing.
+
+In an ``evt_beat_t`` records beat, slot 1 is valid only with slot 0.
