@@ -1,0 +1,274 @@
+// Reference model of the trigger and tag manager, stepped once per clock edge.
+package tm_model_pkg;
+  import omr_pkg::*;
+
+  localparam int PULSE_PHASE = 1;
+  localparam int PULSE_CROSSINGS = 3;  // frame end to command pulse
+  localparam int ISSUE_PHASE = 2;
+  localparam int RUN_RESERVE = 8;
+  localparam int RUN_MAX = (1 << L1ID_W) - 1;
+  localparam int STAMPS = 1 << STAMP_W;
+
+  typedef struct {
+    event_desc_t desc;
+    bit          coalesced;
+  } tm_entry_t;
+
+  typedef struct {
+    bit                  trigger;
+    bit [PATTERN_W-1:0]  pattern;
+    bit [TRIG_TAG_W-1:0] trigger_tag;
+    bit                  ecr;
+    bit                  bcr;
+    int                  latency;
+    bit                  ready;
+    bit                  release_valid;
+    int                  release_tag;
+  } tm_inputs_t;
+
+  function automatic int wrap_stamp(longint value);
+    longint remainder = value % STAMPS;
+    return int'(remainder < 0 ? remainder + STAMPS : remainder);
+  endfunction
+
+  class tm_model;
+    int num_tags;
+    int max_latency;
+
+    // STATE AFTER THE LATEST EDGE
+    int phase;
+    longint crossing;  // unwrapped, 0 is the first crossing after reset
+    bit [BCID_W-1:0] bcid;
+    bit [L1ID_W-1:0] l1id;
+    longint expire;  // unwrapped expiry stamp launched towards the regions
+    bit free[MAX_TAGS];
+    bit free_before[MAX_TAGS];  // free set one edge earlier
+
+    // FRAME IN ISSUE
+    bit frame_active;
+    longint frame_crossing;
+    int frame_latency;
+    bit [BCID_W-1:0] frame_bcid;
+    bit [PATTERN_W-1:0] frame_pattern;
+    bit [TRIG_TAG_W-1:0] frame_trigger_tag;
+
+    // EVENT ORDER
+    bit ecr_pending;
+    bit close_pending;
+    bit run_open;
+    int run_count;
+    tm_entry_t queue[$];
+
+    // PULSES AFTER THE LATEST EDGE
+    bit trig_valid;
+    int trig_stamp;
+    int trig_tag;
+    longint trig_crossing;
+    bit empty_event;
+
+    // COVERAGE
+    int tagged_events;
+    int empty_events;
+    int runs_opened;
+    int runs_extended;
+    int dropped;
+    int closures_deferred;
+    int ecr_applied;
+    int full_slots;
+    int sweep_clocks;
+    int pause_clocks;
+    int max_run;
+    int take_with_release;  // a tag taken on the edge that returns another
+    int first_crossing_frames;  // trigger pulses in crossing 0
+
+    function new(int num_tags, int max_latency);
+      this.num_tags = num_tags;
+      this.max_latency = max_latency;
+      reset();
+    endfunction
+
+    function void reset();
+      phase = PHASES - 1;
+      crossing = -1;
+      bcid = '1;
+      l1id = '0;
+      expire = -longint'(max_latency) - EXPIRY_MARGIN;
+      foreach (free[tag]) begin
+        free[tag] = (tag < num_tags);
+        free_before[tag] = free[tag];
+      end
+      frame_active = 0;
+      ecr_pending = 0;
+      close_pending = 0;
+      run_open = 0;
+      run_count = 0;
+      queue.delete();
+      trig_valid  = 0;
+      empty_event = 0;
+    endfunction
+
+    function void clear_coverage();
+      tagged_events = 0;
+      empty_events = 0;
+      runs_opened = 0;
+      runs_extended = 0;
+      dropped = 0;
+      closures_deferred = 0;
+      ecr_applied = 0;
+      full_slots = 0;
+      sweep_clocks = 0;
+      pause_clocks = 0;
+      max_run = 0;
+      take_with_release = 0;
+      first_crossing_frames = 0;
+    endfunction
+
+    function int free_tags();
+      int count = 0;
+      foreach (free[tag]) count += int'(free[tag]);
+      return count;
+    endfunction
+
+    function int lowest_free();
+      for (int tag = 0; tag < num_tags; tag++) begin
+        if (free_before[tag] && free[tag]) return tag;
+      end
+      return -1;
+    endfunction
+
+    // One clock edge. Returns the popped entry through popped/pop.
+    function void step(input tm_inputs_t in, output bit pop, output tm_entry_t popped);
+      int count = queue.size();
+      bit full = (count == EVENT_FIFO_DEPTH);
+      bit nearly_full = (count >= EVENT_FIFO_DEPTH - RUN_RESERVE);
+      bit free_next[MAX_TAGS] = free;
+      longint target;
+
+      trig_valid  = 0;
+      empty_event = 0;
+
+      // issue slot
+      if (phase == ISSUE_PHASE) begin
+        if (close_pending) begin
+          if (run_open && full) begin
+            closures_deferred++;
+          end else begin
+            run_open = 0;
+            if (ecr_pending) begin
+              l1id = '0;
+              ecr_applied++;
+            end
+            ecr_pending   = 0;
+            close_pending = 0;
+          end
+        end
+        if (full) full_slots++;
+        if (frame_active) begin
+          int k = int'(crossing - frame_crossing);
+          if (frame_pattern[PATTERN_W-1-k]) begin
+            int back = frame_latency + PULSE_CROSSINGS - k;  // pulse crossing to triggered one
+            longint n = frame_crossing - back;
+            bit [BCID_W-1:0] header_bcid = frame_bcid - BCID_W'(back);
+            tm_entry_t entry;
+            entry.desc = '0;
+            entry.desc.l1id = l1id;
+            entry.desc.bcid = header_bcid;
+            entry.desc.trigger_tag = frame_trigger_tag;
+            entry.desc.position = POS_W'(k);
+            entry.desc.run_count = 1;
+            entry.coalesced = 0;
+            if (!nearly_full) begin
+              int tag = lowest_free();
+              run_open = 0;
+              if (tag >= 0) begin
+                entry.desc.tag = TAG_W'(tag);
+                free_next[tag] = 0;
+                trig_valid = 1;
+                trig_stamp = wrap_stamp(n);
+                trig_tag = tag;
+                trig_crossing = n;
+                tagged_events++;
+              end else begin
+                entry.desc.empty = 1;
+                empty_event = 1;
+                empty_events++;
+              end
+              queue.push_back(entry);
+              l1id++;
+            end else begin
+              empty_event = 1;
+              empty_events++;
+              if (run_open && run_count != RUN_MAX) begin
+                run_count++;
+                queue[$].desc.run_count = L1ID_W'(run_count);
+                runs_extended++;
+                l1id++;
+              end else if (!full) begin
+                entry.desc.empty = 1;
+                entry.coalesced  = 1;
+                queue.push_back(entry);
+                run_open  = 1;
+                run_count = 1;
+                runs_opened++;
+                l1id++;
+              end else begin
+                dropped++;
+              end
+              if (run_count > max_run) max_run = run_count;
+            end
+          end
+          if (k == PATTERN_W - 1) frame_active = 0;
+        end
+      end
+
+      // descriptor pop, head only, from the entries held before this edge
+      pop = in.ready && count > 0;
+      if (pop) popped = queue.pop_front();
+
+      // tag return
+      if (in.release_valid) begin
+        free_next[in.release_tag] = 1;
+        if (trig_valid) take_with_release++;
+      end
+      free_before = free;
+      free = free_next;
+
+      // command pulses, sampled in the pulse phase
+      if (in.ecr) begin
+        ecr_pending   = 1;
+        close_pending = 1;
+      end
+      if (in.bcr) begin
+        close_pending = 1;
+        bcid = '0;
+      end
+      if (in.trigger) begin
+        if (crossing == 0) first_crossing_frames++;
+        frame_active = 1;
+        frame_crossing = crossing;
+        frame_latency = in.latency;
+        frame_bcid = bcid;
+        frame_pattern = in.pattern;
+        frame_trigger_tag = in.trigger_tag;
+      end
+
+      // crossing boundary
+      if (phase == PHASES - 1) begin
+        crossing++;
+        bcid++;
+      end
+      phase  = (phase + 1) % PHASES;
+
+      // expiry launched towards the regions is that of the next crossing
+      target = crossing + 1 - in.latency - EXPIRY_MARGIN;
+      if (expire < target) begin
+        if (expire + 1 < target) sweep_clocks++;
+        expire++;
+      end else if (expire > target) begin
+        pause_clocks++;
+      end
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,445 @@
+// Crossing timing, trigger issue, tags, event order and expiry of the periphery.
+`include "omr_assert.svh"
+
+module omr_trigger_manager
+  import omr_pkg::*;
+#(
+    parameter int unsigned NUM_TAGS    = 32,
+    parameter int unsigned MAX_LATENCY = 500
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    output logic        [   PHASE_W-1:0] phase_o,
+    output logic                         bx_strobe_o,
+    output logic                         bx_clk_o,
+    input  logic                         trigger_valid_i,
+    input  logic        [ PATTERN_W-1:0] trigger_pattern_i,
+    input  logic        [TRIG_TAG_W-1:0] trigger_tag_i,
+    input  logic                         ecr_i,
+    input  logic                         bcr_i,
+    input  logic        [ LATENCY_W-1:0] latency_i,
+    output bcast_t                       bcast_o,
+    output logic                         desc_valid_o,
+    output event_desc_t                  desc_o,
+    output logic                         desc_coalesced_o,
+    input  logic                         desc_ready_i,
+    input  logic                         release_valid_i,
+    input  logic        [     TAG_W-1:0] release_tag_i,
+    output logic                         empty_event_o,
+    output logic        [    L1ID_W-1:0] l1id_o,
+    output logic        [    BCID_W-1:0] bcid_o,
+    output logic                         seu_o
+);
+
+  // Command pulses arrive in phase 1 of the third crossing after the frame's
+  // last bit. Each crossing has one issue slot, in the clock after the pulse.
+  localparam int unsigned PULSE_CROSSINGS = 3;
+  localparam logic [PHASE_W-1:0] PULSE_PHASE = PHASE_W'(DECODE_DELAY - 1);
+  localparam logic [PHASE_W-1:0] ISSUE_PHASE = PULSE_PHASE + 1'b1;
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
+  localparam int unsigned RUN_RESERVE = 8;  // entries kept for run entries
+  localparam int unsigned RUN_THRESHOLD = EVENT_FIFO_DEPTH - RUN_RESERVE;
+
+  `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 8 && NUM_TAGS <= MAX_TAGS)
+  `OMR_ASSERT_INIT(a_max_latency, MAX_LATENCY >= MIN_LATENCY && MAX_LATENCY <= MAX_LATENCY_LIMIT)
+  `OMR_ASSERT_INIT(a_window_fits, MAX_LATENCY + EXPIRY_MARGIN < (1 << STAMP_W))
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    logic [BCID_W-1:0]  bcid;
+  } crossing_t;
+
+  typedef struct packed {
+    logic [PATTERN_W-1:0]  pattern;      // positions still to issue, next one in the top bit
+    logic [POS_W-1:0]      position;
+    logic [TRIG_TAG_W-1:0] trigger_tag;
+    logic [STAMP_W-1:0]    stamp;        // triggered crossing of the next position
+    logic [BCID_W-1:0]     bcid;
+  } frame_t;
+
+  typedef struct packed {
+    logic ecr;    // L1ID reset waiting for its slot
+    logic close;  // run closure waiting for its slot
+  } command_t;
+
+  typedef struct packed {
+    logic              open;
+    logic [L1ID_W-1:0] count;
+  } run_t;
+
+  typedef struct packed {
+    logic               bx_clk;
+    logic               bx_strobe;
+    logic [STAMP_W-1:0] bx_stamp;
+    logic               expire_valid;
+    logic [STAMP_W-1:0] expire_stamp;
+    logic               trig_valid;
+    logic [STAMP_W-1:0] trig_stamp;
+    logic [TAG_W-1:0]   trig_tag;
+    logic               empty_event;
+  } out_t;
+
+  // PHASE COUNTER
+  // The counter resets to the last phase and the crossing counters to all
+  // ones, so the first clock after reset is phase 0 of crossing 0.
+  logic [PHASE_W-1:0] phase_q;
+  logic [PHASE_W-1:0] phase_d;
+  logic               phase_corrected;
+  logic               boundary;
+  logic               slot;
+
+  assign boundary = (phase_q == LAST_PHASE);
+  assign slot     = (phase_q == ISSUE_PHASE);
+  assign phase_d  = phase_q + 1'b1;
+
+  omr_tmr_reg #(
+      .WIDTH      (PHASE_W),
+      .RESET_VALUE(LAST_PHASE)
+  ) u_phase_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (phase_d),
+      .q_o        (phase_q),
+      .corrected_o(phase_corrected)
+  );
+
+  // STAMP AND BCID
+  crossing_t crossing_q;
+  crossing_t crossing_d;
+  logic      crossing_corrected;
+
+  always_comb begin
+    crossing_d = crossing_q;
+    if (boundary) begin
+      crossing_d.stamp = crossing_q.stamp + 1'b1;
+      crossing_d.bcid  = crossing_q.bcid + 1'b1;
+    end
+    if (bcr_i) begin
+      crossing_d.bcid = '0;
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH      ($bits(crossing_t)),
+      .RESET_VALUE('1)
+  ) u_crossing_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (crossing_d),
+      .q_o        (crossing_q),
+      .corrected_o(crossing_corrected)
+  );
+
+  // FRAME IN ISSUE
+  frame_t frame_q;
+  frame_t frame_d;
+  logic   frame_corrected;
+  logic   issue;
+
+  assign issue = slot && frame_q.pattern[PATTERN_W-1];
+
+  always_comb begin
+    frame_d = frame_q;
+    if (trigger_valid_i) begin
+      frame_d.pattern     = trigger_pattern_i;
+      frame_d.position    = '0;
+      frame_d.trigger_tag = trigger_tag_i;
+      frame_d.stamp       = crossing_q.stamp - STAMP_W'(PULSE_CROSSINGS) - latency_i;
+      frame_d.bcid        = crossing_q.bcid - BCID_W'(PULSE_CROSSINGS) - BCID_W'(latency_i);
+    end else if (slot && frame_q.pattern != '0) begin
+      frame_d.pattern  = frame_q.pattern << 1;
+      frame_d.position = frame_q.position + 1'b1;
+      frame_d.stamp    = frame_q.stamp + 1'b1;
+      frame_d.bcid     = frame_q.bcid + 1'b1;
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH($bits(frame_t))
+  ) u_frame_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (frame_d),
+      .q_o        (frame_q),
+      .corrected_o(frame_corrected)
+  );
+
+  // TAG POOL
+  logic             tag_valid;
+  logic [TAG_W-1:0] tag;
+  logic             tag_seu;
+  logic             take;
+
+  omr_tag_pool #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_tag_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .take_i         (take),
+      .release_valid_i(release_valid_i),
+      .release_tag_i  (release_tag_i),
+      .free_valid_o   (tag_valid),
+      .free_tag_o     (tag),
+      .seu_o          (tag_seu)
+  );
+
+  // ECR AND BCR
+  // Both close the open run at the next issue slot. With every FIFO entry in
+  // use there is no room for the run that follows, so the closure, and the
+  // L1ID reset of an ECR, wait in command_q until an entry is free.
+  command_t                    command_q;
+  command_t                    command_d;
+  logic                        command_corrected;
+  run_t                        run_q;
+  run_t                        run_d;
+  logic                        run_corrected;
+  logic     [FIFO_COUNT_W-1:0] fifo_count;
+  logic                        fifo_full;
+  logic                        nearly_full;
+  logic                        close;
+  logic                        run_open;
+
+  assign fifo_full   = (fifo_count == FIFO_COUNT_W'(EVENT_FIFO_DEPTH));
+  assign nearly_full = (fifo_count >= FIFO_COUNT_W'(RUN_THRESHOLD));
+  assign close       = slot && command_q.close && !(run_q.open && fifo_full);
+  assign run_open    = run_q.open && !close;
+
+  always_comb begin
+    command_d = close ? '0 : command_q;
+    if (ecr_i) begin
+      command_d.ecr = 1'b1;
+    end
+    if (ecr_i || bcr_i) begin
+      command_d.close = 1'b1;
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH($bits(command_t))
+  ) u_command_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (command_d),
+      .q_o        (command_q),
+      .corrected_o(command_corrected)
+  );
+
+  // ISSUE DECISION
+  // Below the threshold every crossing is pushed on its own, tagged when a
+  // tag is free. From the threshold on it joins the open run or opens a new
+  // one. When the open run is at its largest count and no entry is free for
+  // the next, the crossing is dropped without an L1ID. No other case loses a
+  // triggered crossing.
+  logic                     with_tag;
+  logic                     extend;
+  logic                     open_new;
+  logic                     push;
+  logic                     numbered;
+  logic        [L1ID_W-1:0] l1id_q;
+  logic        [L1ID_W-1:0] l1id_d;
+  logic        [L1ID_W-1:0] l1id_base;
+  logic                     l1id_corrected;
+  event_desc_t              push_desc;
+
+  assign with_tag  = issue && !nearly_full && tag_valid;
+  assign extend    = issue && nearly_full && run_open && (run_q.count != '1);
+  assign open_new  = issue && nearly_full && !extend && !fifo_full;
+  assign push      = (issue && !nearly_full) || open_new;
+  assign numbered  = push || extend;
+  assign take      = with_tag;
+
+  assign l1id_base = (close && command_q.ecr) ? '0 : l1id_q;
+  assign l1id_d    = numbered ? l1id_base + 1'b1 : l1id_base;
+
+  always_comb begin
+    push_desc             = '0;
+    push_desc.l1id        = l1id_base;
+    push_desc.bcid        = frame_q.bcid;
+    push_desc.trigger_tag = frame_q.trigger_tag;
+    push_desc.position    = frame_q.position;
+    push_desc.empty       = !with_tag;
+    push_desc.tag         = with_tag ? tag : '0;
+    push_desc.run_count   = L1ID_W'(1);
+  end
+
+  always_comb begin
+    run_d = run_q;
+    if (close) begin
+      run_d.open = 1'b0;
+    end
+    if (push) begin
+      run_d.open  = open_new;
+      run_d.count = L1ID_W'(1);
+    end else if (extend) begin
+      run_d.count = run_q.count + 1'b1;
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH(L1ID_W)
+  ) u_l1id_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (l1id_d),
+      .q_o        (l1id_q),
+      .corrected_o(l1id_corrected)
+  );
+
+  omr_tmr_reg #(
+      .WIDTH($bits(run_t))
+  ) u_run_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (run_d),
+      .q_o        (run_q),
+      .corrected_o(run_corrected)
+  );
+
+  // EVENT-ORDER FIFO
+  logic fifo_seu;
+
+  omr_event_fifo #(
+      .DEPTH(EVENT_FIFO_DEPTH)
+  ) u_event_fifo (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (push),
+      .push_desc_i     (push_desc),
+      .push_coalesced_i(open_new),
+      .amend_i         (extend),
+      .amend_count_i   (run_d.count),
+      .desc_valid_o    (desc_valid_o),
+      .desc_o          (desc_o),
+      .desc_coalesced_o(desc_coalesced_o),
+      .desc_ready_i    (desc_ready_i),
+      .count_o         (fifo_count),
+      .seu_o           (fifo_seu)
+  );
+
+  // EXPIRY
+  // The latency applied to expiry walks towards latency_i. Stepping it down
+  // on every clock but the crossing boundary, where the window already moves,
+  // advances the expiry stamp by exactly one per clock. Stepping it up on
+  // the boundary only holds the stamp until the window has caught up.
+  logic [LATENCY_W-1:0] applied_q;
+  logic [LATENCY_W-1:0] applied_d;
+  logic                 applied_corrected;
+
+  always_comb begin
+    applied_d = applied_q;
+    if (applied_q > latency_i && !boundary) begin
+      applied_d = applied_q - 1'b1;
+    end else if (applied_q < latency_i && boundary) begin
+      applied_d = applied_q + 1'b1;
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH      (LATENCY_W),
+      .RESET_VALUE(LATENCY_W'(MAX_LATENCY))
+  ) u_applied_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (applied_d),
+      .q_o        (applied_q),
+      .corrected_o(applied_corrected)
+  );
+
+  // BROADCAST AND PULSES
+  // Everything here is launched one crossing ahead of the regions, so the
+  // stamps are those of the crossing after the one in progress.
+  out_t out_q;
+  out_t out_d;
+  logic out_corrected;
+
+  always_comb begin
+    out_d              = '0;
+    out_d.bx_clk       = (phase_d < PHASE_W'(PHASES / 2));
+    out_d.bx_strobe    = (phase_d == LAST_PHASE);
+    out_d.bx_stamp     = out_d.bx_strobe ? crossing_d.stamp + 1'b1 : out_q.bx_stamp;
+    out_d.expire_valid = 1'b1;
+    out_d.expire_stamp = crossing_d.stamp + 1'b1 - applied_d - STAMP_W'(EXPIRY_MARGIN);
+    out_d.trig_valid   = with_tag;
+    out_d.trig_stamp   = with_tag ? frame_q.stamp : '0;
+    out_d.trig_tag     = with_tag ? tag : '0;
+    out_d.empty_event  = issue && !with_tag;
+  end
+
+  omr_tmr_reg #(
+      .WIDTH($bits(out_t))
+  ) u_out_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (out_d),
+      .q_o        (out_q),
+      .corrected_o(out_corrected)
+  );
+
+  always_comb begin
+    bcast_o              = '0;
+    bcast_o.bx_strobe    = out_q.bx_strobe;
+    bcast_o.bx_stamp     = out_q.bx_stamp;
+    bcast_o.expire_valid = out_q.expire_valid;
+    bcast_o.expire_stamp = out_q.expire_stamp;
+    bcast_o.trig_valid   = out_q.trig_valid;
+    bcast_o.trig_stamp   = out_q.trig_stamp;
+    bcast_o.trig_tag     = out_q.trig_tag;
+  end
+
+  assign phase_o       = phase_q;
+  assign bx_strobe_o   = out_q.bx_strobe;
+  assign bx_clk_o      = out_q.bx_clk;
+  assign empty_event_o = out_q.empty_event;
+  assign l1id_o        = l1id_q;
+  assign bcid_o        = crossing_q.bcid;
+
+  // UPSET MONITOR
+  // Registered to keep the compare trees off the counter path. An upset of
+  // this flop miscounts one correction and touches nothing else.
+  logic seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_q <= 1'b0;
+    end else begin
+      seu_q <= phase_corrected || crossing_corrected || frame_corrected || tag_seu
+               || command_corrected || l1id_corrected || run_corrected || fifo_seu
+               || applied_corrected || out_corrected;
+    end
+  end
+
+  assign seu_o = seu_q;
+
+  // CHECKS
+  logic [STAMP_W-1:0] expire_step;
+
+  assign expire_step = out_d.expire_stamp - out_q.expire_stamp;
+
+  `OMR_ASSERT(a_pulse_phase, trigger_valid_i || ecr_i || bcr_i |-> phase_q == PULSE_PHASE, clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_frame_spacing, trigger_valid_i |-> frame_q.pattern == '0, clk_i, rst_ni)
+  `OMR_ASSERT(a_pattern_set, trigger_valid_i |-> trigger_pattern_i != '0, clk_i, rst_ni)
+  `OMR_ASSERT(a_command_alone, ecr_i || bcr_i |-> !trigger_valid_i && frame_q.pattern == '0, clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_latency_range,
+              latency_i >= LATENCY_W'(MIN_LATENCY) && latency_i <= LATENCY_W'(MAX_LATENCY), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_full_run_open, fifo_full |-> run_q.open, clk_i, rst_ni)
+  `OMR_ASSERT(a_trigger_in_slot, out_q.trig_valid |-> phase_q == ISSUE_PHASE + 1'b1, clk_i, rst_ni)
+  `OMR_ASSERT(a_expiry_step, out_q.expire_valid |-> expire_step <= STAMP_W'(1), clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_trigger_known, trigger_valid_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_command_known, {ecr_i, bcr_i}, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_latency_known, latency_i, clk_i, rst_ni)
+  `OMR_COVER(c_run_extended, extend, clk_i, rst_ni)
+  `OMR_COVER(c_closure_deferred, slot && command_q.close && !close, clk_i, rst_ni)
+
+endmodule
