@@ -325,8 +325,35 @@ crossings take no tag and are coalesced into run entries (first L1ID, first
 BCID, count). Every event a run expands to has the ``empty`` and
 ``coalesced`` flags set, consecutive L1IDs from the first, and the BCID of the
 run's first event. ECR and BCR close the open run, so a later trigger starts a
-new one. The bound on pending runs is given in the trigger-manager section
-below.
+new one. The bound on pending runs is given below.
+
+Issue slots and run entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Position ``k`` of a trigger frame is issued in crossing ``c+3+k``. Each crossing
+has one issue slot, in phase 2, and ``trig_valid`` is driven in phase 3. A
+tagged crossing takes the lowest-numbered free tag. A tag released on a clock
+edge can be taken from the second edge after it. The descriptor of an empty
+event carries tag zero.
+
+The last ``RUN_RESERVE`` (8) entries of the event-order FIFO are kept for run
+entries. A triggered crossing that finds fewer than 56 entries occupied in its
+slot gets a descriptor of its own. From 56 entries on it takes no tag and joins
+the open run, or opens a new run entry. At most eight runs are therefore opened
+while the FIFO stays nearly full. A run entry holds the L1ID, BCID, trigger tag
+and position of its first event and its event count.
+
+ECR and BCR close the open run in the next issue slot. While all 64 entries are
+occupied, the closure waits until an entry is free. The run stays open
+meanwhile, so triggered crossings decided in that time join it with
+consecutive L1IDs, and the L1ID reset of an ECR waits with the closure. BCR
+clears the BCID counter at once. A run is also closed when it reaches 65535
+events. A triggered crossing that finds the FIFO full and the open run at 65535
+events is dropped. It takes no L1ID and counts in ``EMPTY_EVENTS``. This is the
+only case in which a triggered crossing makes no event.
+
+After reset, expiry starts from ``MAX_LATENCY`` and moves to the latency
+register as it does after a write.
 
 Expiry and latency changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
