@@ -209,6 +209,16 @@ The chip field is the data value ``{broadcast, chip_id[2:0], 0}``. A command
 with the chip field is executed when ``broadcast`` is set or ``chip_id``
 equals ``chip_id_i``, and otherwise ignored without being counted.
 
+ECR and BCR accept the data values 0 to 31, and the host sends them with value
+0. ECR with data value 1 is the sync frame rotated by nine bits, so a stream of
+those frames could lock a searching decoder at a wrong alignment. ``SYNC_DATA``,
+``IDLE_DATA`` and the unassigned data symbol are valid only where the table
+names them, and a chip field with bit 0 set is invalid. A ``WRREG`` or ``RDREG``
+frame for another chip still opens a register command, which takes its ``DATA``
+frames and is then discarded, so those frames are not stray. A header abandons
+an incomplete command and counts in ``CMD_PROTOCOL`` whichever chips the two
+address.
+
 Frames
 ~~~~~~
 
@@ -262,6 +272,25 @@ symbols, or its data symbol is not valid for that type. An invalid frame is
 dropped, counts in ``CMD_INVALID``, and abandons any incomplete register write
 or read. After ``unlock_invalids`` invalid frames in a row (zero acts as one)
 the decoder drops lock and searches again.
+
+While unlocked, the decoder follows the alignment of the latest sync frame
+found at any bit position. A sync frame that ends 16 bits after the previous
+one at that alignment raises the count. Any other frame at that alignment
+clears it, and a sync frame at another alignment starts a new count of one.
+Only frames whose 16 bits were all sampled after reset are searched. The sync
+frame that completes the lock is not decoded, and decoding starts with the
+frame after it.
+
+A dropped frame counts once in ``CMD_INVALID``, whether it is dropped for its
+own symbols or for its successor, so a frame with an unassigned type symbol
+costs two counts, its own and its predecessor's. The invalid frames in a row
+are the frames dropped since the last executed frame. Every executed frame ends
+the row, including sync and idle frames, commands for another chip and stray
+``DATA`` frames. When lock drops no frame is pending, and the incomplete
+register command was already abandoned by the invalid frame without a
+``CMD_PROTOCOL`` count. The search resumes with the bit after the type symbol
+that completed the dropping decision, so a sync frame that ends in the same
+crossing already counts.
 
 Execution
 ~~~~~~~~~
@@ -915,7 +944,12 @@ on a clock edge where both are high, and valid holds its data until then.
 command decoder raises its pulses ``DECODE_DELAY`` (2) clocks after the strobe
 that sampled the last nibble of the following type symbol, so in phase 1 of
 crossing ``c+3`` for a frame that ended in crossing ``c``. A BCR pulse in
-crossing ``x`` gives crossing ``x`` BCID zero.
+crossing ``x`` gives crossing ``x`` BCID zero. The invalid, protocol and
+trig_lost pulses of a frame leave when its command pulse would. ``locked``
+rises ``DECODE_DELAY`` clocks after the strobe that sampled the last bit of the
+sync frame completing the lock, and falls with the invalid pulse of the frame
+that drops it. Trigger pattern, tag and every ``reg_req`` field are zero outside
+a pulse, and a read carries zero data.
 
 .. list-table:: Periphery units
    :header-rows: 1

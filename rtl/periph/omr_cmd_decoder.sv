@@ -4,33 +4,34 @@
 module omr_cmd_decoder
   import omr_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  bx_strobe_i,
-    input  logic [           3:0] nibble_i,
-    input  logic [ CHIP_ID_W-1:0] chip_id_i,
-    input  logic [           3:0] lock_syncs_i,
-    input  logic [           3:0] unlock_invalids_i,
-    output logic                  trigger_valid_o,
-    output logic [ PATTERN_W-1:0] trigger_pattern_o,
-    output logic [TRIG_TAG_W-1:0] trigger_tag_o,
-    output logic                  ecr_o,
-    output logic                  bcr_o,
-    output logic                  cal_o,
-    output reg_req_t              reg_req_o,
-    output logic                  locked_o,
-    output logic                  invalid_o,
-    output logic                  protocol_o,
-    output logic                  trig_lost_o,
-    output logic                  seu_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      bx_strobe_i,
+    input  logic     [           3:0] nibble_i,
+    input  logic     [ CHIP_ID_W-1:0] chip_id_i,
+    input  logic     [           3:0] lock_syncs_i,
+    input  logic     [           3:0] unlock_invalids_i,
+    output logic                      trigger_valid_o,
+    output logic     [ PATTERN_W-1:0] trigger_pattern_o,
+    output logic     [TRIG_TAG_W-1:0] trigger_tag_o,
+    output logic                      ecr_o,
+    output logic                      bcr_o,
+    output logic                      cal_o,
+    output reg_req_t                  reg_req_o,
+    output logic                      locked_o,
+    output logic                      invalid_o,
+    output logic                      protocol_o,
+    output logic                      trig_lost_o,
+    output logic                      seu_o
 );
 
   localparam int unsigned NIBBLE_W = 4;
   localparam int unsigned SYMBOL_W = 8;
   localparam int unsigned FRAME_W = 2 * SYMBOL_W;
   localparam int unsigned HISTORY_W = FRAME_W + NIBBLE_W - 1;
+  localparam int unsigned HISTORY_INDEX_W = $clog2(HISTORY_W);
   localparam int unsigned OFFSET_W = $clog2(NIBBLE_W);
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned RUN_W = 4;
   localparam int unsigned VALUE_W = 5;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned TMR_COUNT = 8;
@@ -84,11 +85,11 @@ module omr_cmd_decoder
   } pending_t;
 
   typedef struct packed {
-    reg_cmd_e            cmd;
-    logic                addressed;
-    logic [1:0]          bytes;
-    logic [BYTE_W-1:0]   addr;
-    logic [BYTE_W-1:0]   data_high;
+    reg_cmd_e          cmd;
+    logic              addressed;
+    logic [1:0]        bytes;
+    logic [BYTE_W-1:0] addr;
+    logic [BYTE_W-1:0] data_high;
   } progress_t;
 
   typedef struct packed {
@@ -140,9 +141,9 @@ module omr_cmd_decoder
     logic     is_value;
     pending_t result;
 
-    type_sym = type_lookup(frame[FRAME_W-1:SYMBOL_W]);
-    data_sym = data_lookup(frame[SYMBOL_W-1:0]);
-    is_value = data_sym.hit && (data_sym.index < INDEX_SYNC_DATA);
+    type_sym     = type_lookup(frame[FRAME_W-1:SYMBOL_W]);
+    data_sym     = data_lookup(frame[SYMBOL_W-1:0]);
+    is_value     = data_sym.hit && (data_sym.index < INDEX_SYNC_DATA);
 
     result       = '0;
     result.full  = 1'b1;
@@ -182,10 +183,11 @@ module omr_cmd_decoder
             result.kind = KIND_WRREG;
             result.good = is_value && !data_sym.index[0];
           end
-          default: begin
+          INDEX_RDREG: begin
             result.kind = KIND_RDREG;
             result.good = is_value && !data_sym.index[0];
           end
+          default: ;
         endcase
       end
     end
@@ -193,46 +195,46 @@ module omr_cmd_decoder
   endfunction
 
   // TRIPLICATED STATE
-  logic                               step;  // first clock after a strobe
-  logic                               locked_q;
-  logic                               locked_d;
-  logic        [               1:0]   phase_q;  // crossings since the last frame end
-  logic        [               1:0]   phase_d;
-  logic        [      OFFSET_W-1:0]   offset_q;  // bits after the frame end in its nibble
-  logic        [      OFFSET_W-1:0]   offset_d;
-  logic        [       COUNT_W-1:0]   sync_count_q;
-  logic        [       COUNT_W-1:0]   sync_count_d;
-  logic        [       COUNT_W-1:0]   invalid_run_q;
-  logic        [       COUNT_W-1:0]   invalid_run_d;
-  pending_t                           pending_q;
-  pending_t                           pending_d;
-  progress_t                          progress_q;
-  progress_t                          progress_d;
-  logic        [     TMR_COUNT-1:0]   corrected;
+  logic                      step;  // first clock after a strobe
+  logic                      locked_q;
+  logic                      locked_d;
+  logic      [          1:0] phase_q;  // crossings since the last frame end
+  logic      [          1:0] phase_d;
+  logic      [ OFFSET_W-1:0] offset_q;  // bits after the frame end in its nibble
+  logic      [ OFFSET_W-1:0] offset_d;
+  logic      [    RUN_W-1:0] sync_count_q;
+  logic      [    RUN_W-1:0] sync_count_d;
+  logic      [    RUN_W-1:0] invalid_run_q;
+  logic      [    RUN_W-1:0] invalid_run_d;
+  pending_t                  pending_q;
+  pending_t                  pending_d;
+  progress_t                 progress_q;
+  progress_t                 progress_d;
+  logic      [TMR_COUNT-1:0] corrected;
 
-  // Bits before reset read as ones, so no sync window spans the reset
-  logic        [     HISTORY_W-1:0]   history_q;
-  pulses_t                            pulses_q;
-  pulses_t                            pulses_d;
-
-  logic        [      NIBBLE_W-1:0]   sync_window;
-  logic        [      NIBBLE_W-1:0]   search_mask;
-  logic        [      NIBBLE_W-1:0]   sync_hits;
-  logic        [      OFFSET_W-1:0]   sync_offset;
-  logic        [       FRAME_W-1:0]   frame;
-  logic        [      SYMBOL_W-1:0]   next_type;
-  lookup_t                            next_lookup;
-  logic                               frame_end;
-  logic                               decide;
-  logic                               addressed;
-  logic        [        BYTE_W-1:0]   data_byte;
-  logic        [       COUNT_W-1:0]   lock_limit;
-  logic        [       COUNT_W-1:0]   unlock_limit;
-  logic                               unlock;
-  logic                               boundary;
-  logic        [       COUNT_W-1:0]   sync_next;
+  // DATAPATH
+  logic      [HISTORY_W-1:0] history_q;
+  pulses_t                   pulses_q;
+  pulses_t                   pulses_d;
+  logic                      pulse_any;
+  logic      [ NIBBLE_W-1:0] sync_window;
+  logic      [ NIBBLE_W-1:0] search_mask;
+  logic      [ NIBBLE_W-1:0] sync_hits;
+  logic      [ OFFSET_W-1:0] sync_offset;
+  logic      [  FRAME_W-1:0] frame;
+  logic      [ SYMBOL_W-1:0] next_type;
+  logic                      next_assigned;
+  logic                      frame_end;
+  logic                      decide;
+  logic                      addressed;
+  logic      [   BYTE_W-1:0] data_byte;
+  logic                      unlock;
+  logic                      boundary;
+  logic      [    RUN_W-1:0] sync_next;
 
   // BIT HISTORY
+  // Bits before reset read as ones. A sync frame starts with a zero, so no
+  // sync window can reach back across the reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '1;
@@ -248,17 +250,14 @@ module omr_cmd_decoder
     end
   end
 
-  assign frame       = history_q[offset_q+:FRAME_W];
-  assign next_type   = history_q[offset_q+:SYMBOL_W];
-  assign next_lookup = type_lookup(next_type);
+  assign frame         = history_q[HISTORY_INDEX_W'(offset_q)+:FRAME_W];
+  assign next_type     = history_q[HISTORY_INDEX_W'(offset_q)+:SYMBOL_W];
+  assign next_assigned = type_lookup(next_type).hit;
 
-  assign frame_end = (phase_q == PHASE_FRAME_END);
-  assign decide = (phase_q == PHASE_DECIDE);
-  assign addressed = pending_q.value[VALUE_W-1] ||
-      (pending_q.value[VALUE_W-2:1] == chip_id_i);
-  assign data_byte = {pending_q.code[2:0], pending_q.value};
-  assign lock_limit = (lock_syncs_i == '0) ? COUNT_W'(1) : lock_syncs_i;
-  assign unlock_limit = (unlock_invalids_i == '0) ? COUNT_W'(1) : unlock_invalids_i;
+  assign frame_end     = (phase_q == PHASE_FRAME_END);
+  assign decide        = (phase_q == PHASE_DECIDE);
+  assign addressed     = pending_q.value[VALUE_W-1] || (pending_q.value[VALUE_W-2:1] == chip_id_i);
+  assign data_byte     = {pending_q.code[2:0], pending_q.value};
 
   // FRAME DECODE AND EXECUTION
   always_comb begin
@@ -274,12 +273,11 @@ module omr_cmd_decoder
 
     if (locked_q && frame_end) begin
       pending_d = frame_decode(frame);
-      phase_d   = '0;
     end
 
     if (locked_q && decide && pending_q.full) begin
       pending_d.full = 1'b0;
-      if (pending_q.good && next_lookup.hit) begin
+      if (pending_q.good && next_assigned) begin
         invalid_run_d = '0;
         unique case (pending_q.kind)
           KIND_TRIGGER: begin
@@ -318,13 +316,15 @@ module omr_cmd_decoder
               progress_d = '0;
             end
           end
-          default: ;
+          default:  ;
         endcase
       end else begin
         pulses_d.invalid   = 1'b1;
         pulses_d.trig_lost = (pending_q.kind == KIND_TRIGGER);
         progress_d         = '0;
-        if (invalid_run_q + 1'b1 >= unlock_limit) begin
+        // Both run counts are at least one where they meet their limits, so a
+        // limit of zero acts as one without a special case.
+        if (invalid_run_q + 1'b1 >= unlock_invalids_i) begin
           unlock        = 1'b1;
           locked_d      = 1'b0;
           invalid_run_d = '0;
@@ -346,13 +346,13 @@ module omr_cmd_decoder
       end
     end
     boundary  = !locked_q && (sync_count_q != '0) && frame_end;
-    sync_next = (boundary && sync_offset == offset_q) ? sync_count_q + 1'b1 : COUNT_W'(1);
+    sync_next = (boundary && sync_offset == offset_q) ? sync_count_q + 1'b1 : RUN_W'(1);
 
     if (!locked_q || unlock) begin
       if (sync_hits != '0) begin
         phase_d  = '0;
         offset_d = sync_offset;
-        if (sync_next >= lock_limit) begin
+        if (sync_next >= lock_syncs_i) begin
           locked_d      = 1'b1;
           sync_count_d  = '0;
           invalid_run_d = '0;
@@ -413,7 +413,7 @@ module omr_cmd_decoder
   );
 
   omr_tmr_reg #(
-      .WIDTH(COUNT_W)
+      .WIDTH(RUN_W)
   ) u_tmr_sync_count (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -424,7 +424,7 @@ module omr_cmd_decoder
   );
 
   omr_tmr_reg #(
-      .WIDTH(COUNT_W)
+      .WIDTH(RUN_W)
   ) u_tmr_invalid_run (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -460,34 +460,32 @@ module omr_cmd_decoder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pulses_q <= '0;
-    end else if (step) begin
-      pulses_q <= pulses_d;
     end else begin
-      pulses_q <= '0;
+      pulses_q <= step ? pulses_d : '0;
     end
   end
 
-  assign trigger_valid_o   = pulses_q.trigger_valid;
+  assign trigger_valid_o = pulses_q.trigger_valid;
   assign trigger_pattern_o = pulses_q.trigger_pattern;
-  assign trigger_tag_o     = pulses_q.trigger_tag;
-  assign ecr_o             = pulses_q.ecr;
-  assign bcr_o             = pulses_q.bcr;
-  assign cal_o             = pulses_q.cal;
-  assign reg_req_o         = pulses_q.reg_req;
-  assign invalid_o         = pulses_q.invalid;
-  assign protocol_o        = pulses_q.protocol;
-  assign trig_lost_o       = pulses_q.trig_lost;
-  assign locked_o          = locked_q;
-  assign seu_o             = |corrected;
+  assign trigger_tag_o = pulses_q.trigger_tag;
+  assign ecr_o = pulses_q.ecr;
+  assign bcr_o = pulses_q.bcr;
+  assign cal_o = pulses_q.cal;
+  assign reg_req_o = pulses_q.reg_req;
+  assign invalid_o = pulses_q.invalid;
+  assign protocol_o = pulses_q.protocol;
+  assign trig_lost_o = pulses_q.trig_lost;
+  assign locked_o = locked_q;
+  assign seu_o = |corrected;
+
+  assign pulse_any = trigger_valid_o || ecr_o || bcr_o || cal_o || reg_req_o.write ||
+      reg_req_o.read || invalid_o || protocol_o;
 
   // ASSERTIONS
-  `OMR_ASSERT(a_one_pulse,
-              $onehot0({trigger_valid_o, ecr_o, bcr_o, cal_o, reg_req_o.write, reg_req_o.read,
-                        invalid_o, protocol_o}), clk_i, rst_ni)
+  `OMR_ASSERT(a_one_pulse, $onehot0({trigger_valid_o, ecr_o, bcr_o, cal_o, reg_req_o.write,
+                                     reg_req_o.read, invalid_o, protocol_o}), clk_i, rst_ni)
   `OMR_ASSERT(a_lost_is_invalid, trig_lost_o |-> invalid_o, clk_i, rst_ni)
-  `OMR_ASSERT(a_pulse_delay,
-              (trigger_valid_o || ecr_o || bcr_o || cal_o || reg_req_o.write || reg_req_o.read ||
-               invalid_o || protocol_o) |-> $past(bx_strobe_i, DECODE_DELAY), clk_i, rst_ni)
+  `OMR_ASSERT(a_pulse_delay, pulse_any |-> $past(bx_strobe_i, DECODE_DELAY), clk_i, rst_ni)
   `OMR_ASSERT(a_one_sync_window, step |-> $onehot0(sync_window), clk_i, rst_ni)
   `OMR_ASSERT(a_pending_kind, pending_q.full |-> (pending_q.good -> pending_q.kind != KIND_NONE),
               clk_i, rst_ni)
