@@ -418,8 +418,10 @@ Leading edge and ToT
 
 A leading edge of an enabled pixel is a sample of one in crossing ``n`` after a
 sample of zero in crossing ``n-1``. Samples before reset ended count as zero.
-A pixel can fire again in the crossing after its pulse ends. A disabled
-pixel is ignored.
+A pixel can fire again in the crossing after its pulse ends. The region
+samples the discriminator ANDed with the pixel enable, so disabling a pixel
+ends its pulse and enabling it while its discriminator is high gives a leading
+edge.
 
 The ToT is counted in crossings from the leading edge. A pulse of ``T`` samples
 gets code ``T`` when ``T`` is below the truncation limit ``tot_limit``, and the
@@ -440,6 +442,14 @@ it is released by expiry, by association or by readout.
 Stamps are unique among untriggered entries only. Trigger match, expiry and
 association consider untriggered entries only.
 
+A region takes every decision of a clock from its entries as they stood before
+that clock edge. An entry released on the strobe clock is free for the leading
+edges of the next crossing, not of this one. A trigger and an expiry that name
+the same entry on one clock leave it triggered. A move takes place only if
+neither entry expires on that clock. A code written on the clock its entry is
+released is dropped, and B is linked to A only if A is still held at the strobe
+that allocates B.
+
 Time-walk association
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -453,6 +463,10 @@ threshold never moves. Nothing moves when either entry is triggered. B tracks A
 by index, and the link is cut when A is released, so a later entry that
 reuses A's place never receives a hit from B.
 
+Only hits from B's own leading edges move. A hit that moved into B stays in B,
+so no hit moves by more than one crossing. A hit truncated at the limit holds
+code 15 and is large whenever ``tw_threshold`` is below 15.
+
 Trigger match
 ~~~~~~~~~~~~~
 
@@ -463,8 +477,8 @@ entry per tag.
 Readability
 ~~~~~~~~~~~
 
-A triggered entry is readable when every hit pixel has its code written and no
-association into or out of it is pending. A core that holds a token waits on
+A triggered entry is readable when every hit pixel has its code written.
+Nothing moves into or out of a triggered entry. A core that holds a token waits on
 an entry that is not readable for at most ``STALE_WAIT`` (32) crossings, and
 then reads it with the ``stale`` flag and the codes it has.
 
@@ -1013,3 +1027,10 @@ edges ``n``. ``expire_valid`` and ``trig_valid`` may be set in any clock, at
 most one trigger per crossing.
 
 In an ``evt_beat_t`` records beat, slot 1 is valid only with slot 0.
+
+A region writes a matched tag on the edge that ends the clock of ``trig_valid``,
+and ``match_o`` is high for the following clock with the tag in ``match_tag_o``.
+``tagged_o``, ``readable_o``, ``hit_map_o`` and ``tot_o`` are combinational from
+the entries and ``read_tag_i``, valid from the first clock of ``read_active_i``,
+and ``tagged_o`` is low in the clock after ``read_i``. ``lost_o`` carries the loss
+of a strobe in the clock after it.
