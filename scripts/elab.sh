@@ -1,35 +1,71 @@
 #!/usr/bin/env bash
-# Yosys reads the design through slang at full size and at 64 x 64 and fails on
-# any latch, combinational loop, undriven or multiply driven net. It also counts
-# the copies of every triplicated register after optimisation, so a merged copy
-# is caught.
+# Yosys reads the design through slang, one level of the hierarchy at a time
+# with the level below as a black box, at full size and at 64 x 64. Each read
+# fails on a latch, a combinational loop, an undriven or a multiply driven net.
+# A last read keeps the periphery's hierarchy, optimises it flat and checks that
+# every triplicated register still has its three copies.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-export OMR_ROOT=$root
 build=$root/build/elab
 mkdir -p "$build"
-files=$(sed -e "s|\${OMR_ROOT}|$root|g" "$root/rtl/omr_top.f" | grep -v '^-f' | grep -v '^+incdir')
-base=$(sed -e "s|\${OMR_ROOT}|$root|g" "$root/rtl/omr_rtl.f" | grep -v '^+incdir')
+files=$("$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" | grep -v '^+incdir' | tr '\n' ' ')
 status=0
-for size in small:8:8 full:48:56; do
-  IFS=: read -r name rows cols <<<"$size"
+
+elab() {
+  local name=$1 top=$2 params=$3 boxes=$4
+  local box_args=""
+  for box in $boxes; do
+    box_args="$box_args --blackboxed-module $box"
+  done
   cat >"$build/$name.ys" <<YS
-read_slang -D SYNTHESIS -I $root/rtl/include -G CORE_ROWS=$rows -G CORE_COLS=$cols --top omr_top $(echo $base $files)
-hierarchy -check -top omr_top
+read_slang -D SYNTHESIS -I $root/rtl/include $params $box_args --top $top $files
+hierarchy -check -top $top
 proc
 opt_clean
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-opt -keepdc
-select -assert-min 3 w:copy_a_q %x:+[Q] w:copy_b_q w:copy_c_q
 tee -o $build/${name}_stat.txt stat
 YS
-  if timeout 1800 yosys -q -l "$build/$name.log" "$build/$name.ys" >/dev/null 2>&1; then
+  if timeout 1200 yosys -q -l "$build/$name.log" "$build/$name.ys" >/dev/null 2>&1; then
     echo "elab $name: clean"
   else
-    grep -E "ERROR|Warning: .*(loop|driver|latch)" "$build/$name.log" | head -n 20
+    grep -E "ERROR|Warning" "$build/$name.log" | head -n 20
     echo "elab $name: FAILED"
     status=1
   fi
+}
+
+for size in full:48:56 small:8:8; do
+  IFS=: read -r label rows cols <<<"$size"
+  params="-G CORE_ROWS=$rows -G CORE_COLS=$cols"
+  elab "${label}_top" omr_top "$params" "omr_periphery omr_matrix"
+  elab "${label}_periphery" omr_periphery "$params" ""
+  elab "${label}_matrix" omr_matrix "$params" "omr_column"
+  elab "${label}_column" omr_column "-G CORE_ROWS=$rows" "omr_core"
 done
+elab core omr_core "" ""
+
+# TRIPLICATION SURVIVES OPTIMISATION
+cat >"$build/tmr.ys" <<YS
+read_slang -D SYNTHESIS -I $root/rtl/include --keep-hierarchy -G CORE_COLS=8 --top omr_periphery $files
+hierarchy -check -top omr_periphery
+proc
+tee -q -o $build/tmr_regs.txt select -count t:omr_tmr_reg*
+flatten
+opt -full
+tee -q -o $build/tmr_copies.txt select -count t:omr_tmr_copy*
+YS
+if timeout 1200 yosys -q -l "$build/tmr.log" "$build/tmr.ys" >/dev/null 2>&1; then
+  regs=$(grep -oP '\d+(?= objects)' "$build/tmr_regs.txt")
+  copies=$(grep -oP '\d+(?= objects)' "$build/tmr_copies.txt")
+  if [ -n "$regs" ] && [ "$regs" -gt 0 ] && [ "$copies" = "$((3 * regs))" ]; then
+    echo "elab triplication: $regs registers, $copies copies kept"
+  else
+    echo "elab triplication: FAILED ($regs registers, $copies copies)"
+    status=1
+  fi
+else
+  echo "elab triplication: FAILED (yosys)"
+  status=1
+fi
 exit $status

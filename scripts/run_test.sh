@@ -2,12 +2,13 @@
 # Build and run one testbench: scripts/run_test.sh NAME [SEED]
 # A test lives in dv/tests/NAME with files.f (its sources, after the RTL of
 # rtl/omr_rtl.f or of the list named in rtl.f) and optional plusargs in args.
+# OMR_RTL_ROOT builds against a copy of rtl/, OMR_TEST_BUILD moves the build.
+# Tests with the same sources, top and flags share one build.
 set -euo pipefail
 name=$1
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/tests/$name
-build=$root/build/tests/$name
 export OMR_ROOT=$root
 rtl_list=$root/rtl/omr_rtl.f
 [ -f "$dir/rtl.f" ] && rtl_list=$dir/rtl.f
@@ -17,17 +18,46 @@ args=""
 [ -f "$dir/args" ] && args=$(cat "$dir/args")
 vflags=""
 [ -f "$dir/vflags" ] && vflags=$(cat "$dir/vflags")
-mkdir -p "$build"
-verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  -j "$(nproc)" --Mdir "$build/obj" --top-module "$top" \
-  -f "$rtl_list" -f "$dir/files.f" $vflags >"$build/build.log" 2>&1 || {
-  tail -n 40 "$build/build.log"
-  echo "BUILD FAILED: $name"
-  exit 2
-}
+
+lists=$(mktemp)
+"$root/scripts/flatten_list.sh" "$rtl_list" >"$lists.rtl"
+"$root/scripts/flatten_list.sh" "$dir/files.f" >"$lists.files"
+key=$( (cat "$lists.rtl" "$lists.files"; echo "$top $vflags") | sha1sum | cut -c1-16)
+if [ -n "${OMR_TEST_BUILD:-}" ]; then
+  build=$OMR_TEST_BUILD
+  objects=$build/obj
+else
+  build=$root/build/tests/$name
+  objects=$root/build/objects/$top-$key
+fi
+mkdir -p "$build" "$objects"
+mv "$lists.rtl" "$build/rtl.f"
+mv "$lists.files" "$build/files.f"
+rm -f "$lists"
+
+# The stamp holds a hash of every source, so a shared build is redone
+# whenever a file changes.
+sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h; grep -h '^+incdir+' "$build/rtl.f" "$build/files.f" |
+  sed 's/^+incdir+//' | while read -r include; do ls "$include"/*.svh 2>/dev/null; done) | sort -u)
+stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
+(
+  flock 9
+  if [ "$(cat "$objects/stamp" 2>/dev/null)" != "$stamp" ]; then
+    rm -f "$objects/stamp"
+    verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique \
+      -j "$(nproc)" --Mdir "$objects" --top-module "$top" \
+      -f "$build/rtl.f" -f "$build/files.f" $vflags >"$build/build.log" 2>&1 || {
+      tail -n 40 "$build/build.log"
+      echo "BUILD FAILED: $name"
+      exit 2
+    }
+    echo "$stamp" >"$objects/stamp"
+  fi
+) 9>"$objects.lock"
+
 cd "$build"
-timeout 1200 "./obj/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $args 2>&1 | tee "$build/run.log"
+timeout 1200 "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $args 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" || ! grep -q "^TEST PASSED" "$build/run.log"; then
   echo "TEST FAILED: $name"

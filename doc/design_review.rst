@@ -1,0 +1,134 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and saw only the requirements and the plan. A second reading of the plan
+added cases R2-1 to R2-5. Each row gives the failing case, its severity, the
+fix now in the design and the test or run that covers it. A covering test that
+is not yet built, or that fails, also stands in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A trigger reaches a region and the column head in the same cycle. The
+       tag is written two cycles later, after the head has injected the token
+       and the top core has passed it, so the hit misses its event, never
+       expires and is read into a later event that reuses the tag.
+     - data corruption
+     - The head injects a token no earlier than ``TOKEN_DELAY`` clocks after
+       the broadcast, longer than the match latency. Each core asserts that no
+       entry takes tag T after it passed token T.
+     - TBD
+   * - DR-2
+     - A large hit at crossing t and a small one beside it at t+1. The small
+       hit ends first, while the large hit's ToT is not yet written, so a rule
+       that waits for both codes never associates them.
+     - hit loss
+     - The move is decided in the crossing by which the later hit is known
+       small and the earlier one known large, counting or not.
+     - TBD
+   * - DR-3
+     - At 500 crossings of latency a triggered entry still waiting for its
+       token meets a new entry with the same 9-bit stamp, and stamp lookups
+       see two entries.
+     - data corruption
+     - Match, expiry and association consider untriggered entries only, and
+       the previous crossing's entry is tracked by index.
+     - TBD
+   * - DR-4
+     - Records carry no column, so addresses cannot be delta coded and the
+       duplicate check drops a real record at a column boundary.
+     - data loss
+     - The end-of-column FIFO writes the column index into every record. The
+       duplicate compare uses column, core row and region.
+     - TBD
+   * - DR-5
+     - With a short latency a low region is still counting when a higher one
+       is readable, so records leave out of order and deltas go negative.
+     - wrong addresses
+     - The core emits strictly in region order and waits at the lowest tagged
+       entry that is not readable.
+     - TBD
+   * - DR-6
+     - A bit dropped inside a trigger's pattern symbol gives a rotation that is
+       often another valid pattern, so the trigger fires for the wrong
+       crossings.
+     - data corruption
+     - Type and data symbols alternate along every rotation cycle, so a slip
+       gives an invalid or wrong-class symbol. An invalid frame aborts a partial
+       command and a run of them drops lock.
+     - TBD
+   * - DR-7
+     - Latency lowered from 400 to 100. The expiry stamp jumps, entries in the
+       skipped range stay, and a later trigger with the same stamp tags a stale
+       entry.
+     - data corruption
+     - A lowered latency sweeps the skipped stamps one per clock. A raised one
+       pauses expiry until the window catches up.
+     - TBD
+   * - DR-8
+     - Event-order FIFO full and triggers coalesced, then ECR. The next trigger
+       is counted into the same entry and numbered wrongly. BCR corrupts the
+       coalesced BCIDs the same way.
+     - data corruption
+     - Run entries (first L1ID, first BCID, count) with every expanded event
+       flagged. ECR and BCR close the open run.
+     - TBD
+   * - DR-9
+     - An upset in a column-head pointer skips a token, or a triggered entry
+       sticks at counting. The event builder waits forever and every later
+       event is empty.
+     - hang
+     - Column-head pointers and core token state are triplicated. A core reads
+       an entry flagged stale after ``STALE_WAIT`` crossings. A watchdog flags
+       an event that does not close.
+     - TBD
+   * - DR-10
+     - A 64 x 64 matrix carries 1/42 of the chip's data, so link load, latency
+       and the 1.5 times load would pass there untested.
+     - target unmeasured
+     - These targets run on the full-size periphery with a matrix model at the
+       column interface.
+     - not built (known issue)
+   * - R2-1
+     - Association by index after the earlier entry was released and its slot
+       reused: a small hit moves into an unrelated later crossing.
+     - data corruption
+     - Releasing an entry cuts every association link that points to it.
+     - TBD
+   * - R2-2
+     - An upset clears the valid bit of a token in a column bus stage. That
+       column then delivers the next tag while the others deliver T, the event
+       never closes properly and tags run out.
+     - hang
+     - Not fixed. The watchdog flags the event but does not recover.
+     - known issue
+   * - R2-3
+     - Synthesis merges the three copies of a triplicated register, which have
+       identical inputs, and the voter becomes a wire.
+     - upset unprotected
+     - Each copy is a module kept through synthesis. ``make elab`` counts the
+       copies after optimisation.
+     - TBD
+   * - R2-4
+     - The expiry sweep moves one stamp per clock while regions look once per
+       crossing, so swept stamps are missed and stale hits take a later tag.
+     - data corruption
+     - Regions compare the expiry stamp on every clock.
+     - TBD
+   * - R2-5
+     - A slip inside a data symbol can give another valid data symbol, and the
+       frame executes with the wrong tag or data before the next frame shows
+       the slip.
+     - data corruption
+     - A frame executes only once the next frame's type symbol is valid.
+       Otherwise it is dropped and counted. The delay is inside the expiry
+       margin.
+     - TBD

@@ -1,0 +1,73 @@
+# Oman-ROC
+
+Oman-ROC is the digital half of a hybrid pixel readout chip for a
+384 x 448 matrix of 50 x 50 um pixels. Hits stay in 2 x 2 pixel regions until
+a trigger asks for them. A triggered crossing is tagged in the regions that hold
+it, drained core by core down its column, merged across columns in trigger
+order, formatted into 64-bit blocks and sent on one, two or four 64b/66b lanes.
+The design is SystemVerilog for a 320 MHz readout clock on ASAP7, with the
+40 MHz crossing clock derived from it in phase.
+
+```
+ cmd_nibble_i ──► command decoder ──► trigger and tag manager ──► broadcast spine
+                        │                     │ descriptors            │
+                        ▼                     ▼                        ▼
+                 register file         event builder ◄── merge tree ◄── column FIFOs ◄── 56 columns
+                 cal / ADC / status          │                                         of 48 cores
+                        │                    ▼                                         (16 regions,
+                        └──────────────► formatter ──► block FIFO ──► lanes ──► lane_word_o[4]   8-deep buffers)
+```
+
+## Features
+
+- Command decoder on a DC-balanced symbol set with type and data classes, so a
+  one-bit slip never decodes as a valid frame. Frame lock over all 16 bit
+  alignments, chip addressing for eight chips, triggers with a 4-crossing
+  pattern and a 5-bit tag, ECR, BCR, calibration and register access.
+- Trigger and tag manager with a 9-bit stamp, 16-bit BCID, consecutive L1IDs,
+  a pool of up to 64 tags, flagged empty events when tags run out, run entries
+  when the event-order FIFO fills, and an expiry sweep on latency changes.
+- Pixel regions with leading-edge detection without dead time, 4-bit ToT with
+  overflow and truncation, a 4- to 16-entry latency buffer, time-walk
+  association, trigger match and expiry.
+- Core readout in region order behind a per-tag end token, a skid-buffered
+  column bus per core, end-of-column FIFOs and a two-records-per-clock merge
+  tree.
+- Event builder with an event-size limit, duplicate suppression and a
+  watchdog. Formatter with delta-coded addresses, service blocks with a bounded
+  share, and four scrambled 64b/66b lanes with alignment markers.
+- Triplicated control state in the periphery and the token path, with voting,
+  scrubbing and SEU counters. A triplicated register file.
+- Per-pixel configuration by column broadcast with masks, an injection
+  sequencer, four hit-OR outputs and an eight-channel ADC sequencer.
+
+The specification is `doc/interface.rst`. The register header is
+`sw/omr_regs.h`.
+
+## Running
+
+The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang
+and Python 3.
+
+```
+make lint     # Verilator -Wall and slang on the full-size and 64 x 64 builds
+make elab     # Yosys elaboration checks, hierarchy level by level
+make test     # unit and top-level tests
+```
+
+CI runs `bash .ci/run`, which calls `make lint`, `make elab` and `make test`.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, file lists (`omr_rtl.f`, `omr_top.f`) and lint waivers |
+| `dv/` | testbenches, models and tests |
+| `doc/` | specification, design review, known issues |
+| `sw/` | C register header |
+| `scripts/` | build and test scripts |
+
+## Results
+
+Known issues, including everything not yet built or measured, are listed in
+`doc/known_issues.rst`.
