@@ -1,0 +1,411 @@
+Mutants
+=======
+
+Every row of the table below is a deliberate test bug, a one-line fault that the
+named test must notice. A mutant is applied only to a copy of ``rtl/`` under
+``build/mutants/<id>/``. It is never written into the RTL, and no switch of the
+design selects it.
+
+Drawing
+-------
+
+We draw the lines with ``scripts/mutants_draw.py``. It collects the logic lines
+of the units in ``rtl/periph`` and ``rtl/matrix`` that hold an operator from the
+list below, and orders them once with ``shuf`` on a fixed random source, so the
+same RTL always gives the same draw. Packages, wrappers, declarations, reset
+branches, assertions and simulation-only code are left out.
+
+- Half of a draw is control logic (conditions, handshakes, pointer, counter and
+  state updates) and half is data logic.
+- No unit gets more than two rows of a kind while other units still have lines.
+- The fault of a line is picked, again with ``shuf``, from the operators that
+  apply to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Fault
+   * - ``eq_ne``
+     - ``==`` and ``!=`` swapped
+   * - ``and_or``
+     - ``&&`` and ``||`` swapped
+   * - ``drop_not``
+     - one logical ``!`` removed
+   * - ``add_sub``
+     - binary ``+`` and ``-`` swapped
+   * - ``const_step``
+     - a literal moved by one
+   * - ``lt_le``
+     - ``<`` and ``<=`` swapped, or ``>`` and ``>=``
+   * - ``invert_if``
+     - an ``if`` condition negated
+   * - ``bit_index``
+     - a constant bit select moved to its neighbour
+   * - ``swap_ternary``
+     - the two arms of ``?:`` swapped
+   * - ``bit_and_or``
+     - binary ``&`` and ``|`` swapped
+
+The table ``dv/mutants/mutants.tsv`` is committed before any run, and
+``dv/mutants/mutants_drawn.tsv`` is the copy taken before the first run. A row
+leaves the table only if it does not build or its line is gone. A later draw
+(``scripts/mutants_draw.py --add N``) only appends rows, on lines not drawn
+before.
+
+Running
+-------
+
+``make mutants`` runs every row through ``scripts/mutants_run.sh``, which also
+takes a list of IDs. It first runs each named test on the unchanged RTL. Rows
+whose test is missing, fails there or does not compile the mutated file are not
+run, so a unit joins as soon as its own test passes. For every other row the
+line is replaced in the copy and the test is built against the copy through
+``OMR_RTL_ROOT``. A line that has moved since the draw is followed to the
+nearest line that still reads as drawn. A mutant may take twice the wall-clock
+time of its baseline plus 120 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test fails by a check, an assertion or its cycle watchdog.
+   * - survived
+     - The test passes.
+   * - time-out, crash
+     - The test ran out of wall-clock time or stopped without a failing check.
+       This is not a kill.
+   * - build error, line gone
+     - The mutant was not run, and the row must leave the table.
+   * - not run
+     - The test of the row is missing or fails on the unchanged RTL.
+
+A survivor needs a new directed test that kills it, a proof of equivalence by
+eqy or a waiver. Proofs and waivers are listed in ``dv/mutants/waivers.tsv``
+with the disposition ``equivalent`` or ``waived`` and a reason. The eqy
+configuration of a row is ``formal/equiv/<id>/<id>.eqy``. It is run from the top
+of the tree and reads the mutated copy as its gate. At most two rows are waived.
+The run fails while a survivor, time-out or crash of a passing unit has none of
+these.
+
+Results
+-------
+
+The result column is written by ``scripts/mutants_run.sh --doc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 10 7 18 9 31 10 10
+
+   * - ID
+     - Unit
+     - Kind
+     - Line
+     - Operator
+     - Change
+     - Test
+     - Result
+   * - M01
+     - core
+     - data
+     - ``omr_core.sv:195``
+     - add_sub
+     - ``pair_sum[index] = 4'(region_lost[2*index]) + 4'(region_lost[2*index+1]);``
+
+       ``pair_sum[index] = 4'(region_lost[2*index]) - 4'(region_lost[2*index+1]);``
+     - core
+     - not run: no test core
+   * - M02
+     - core
+     - data
+     - ``omr_core_config.sv:40``
+     - eq_ne
+     - ``assign read = (op_i == PIXCFG_READ) && row_hit;``
+
+       ``assign read = (op_i != PIXCFG_READ) && row_hit;``
+     - core
+     - not run: no test core
+   * - M03
+     - column
+     - data
+     - ``omr_core_readout.sv:118``
+     - const_step
+     - ``assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;``
+
+       ``assign read_o = emit_record ? (REGIONS_PER_CORE'(2) << target) : '0;``
+     - column
+     - not run
+   * - M04
+     - matrix
+     - data
+     - ``omr_matrix.sv:181``
+     - bit_index
+     - ``assign side_return[side] = station_q[0];``
+
+       ``assign side_return[side] = station_q[1];``
+     - matrix
+     - not run: no test matrix
+   * - M05
+     - matrix
+     - data
+     - ``omr_matrix.sv:190``
+     - bit_and_or
+     - ``return_q.rsp <= side_return[0].rsp | side_return[1].rsp;``
+
+       ``return_q.rsp <= side_return[0].rsp & side_return[1].rsp;``
+     - matrix
+     - not run: no test matrix
+   * - M06
+     - pixel_region
+     - data
+     - ``omr_pixel_region.sv:113``
+     - eq_ne
+     - ``complete[e]  = entry_q[e].counting == '0;``
+
+       ``complete[e]  = entry_q[e].counting != '0;``
+     - pixel_region
+     - killed (check)
+   * - M07
+     - pixel_region
+     - data
+     - ``omr_pixel_region.sv:195``
+     - bit_and_or
+     - ``tot_in[a][p] = tot_in[a][p] | (entry_q[b].tot[p] & {TOT_W{move_out[b][p]}});``
+
+       ``tot_in[a][p] = tot_in[a][p] & (entry_q[b].tot[p] & {TOT_W{move_out[b][p]}});``
+     - pixel_region
+     - killed (check)
+   * - M08
+     - pixel_region
+     - control
+     - ``omr_pixel_region.sv:292``
+     - invert_if
+     - ``if (release_now[entry_q[e].previous]) begin``
+
+       ``if (!(release_now[entry_q[e].previous])) begin``
+     - pixel_region
+     - killed (check)
+   * - M09
+     - pixel_region
+     - control
+     - ``omr_pixel_region.sv:318``
+     - invert_if
+     - ``if (match_d) begin``
+
+       ``if (!(match_d)) begin``
+     - pixel_region
+     - killed (check)
+   * - M10
+     - adc_sequencer
+     - control
+     - ``omr_adc_sequencer.sv:35``
+     - invert_if
+     - ``end else if (bx_strobe_i) begin``
+
+       ``end else if (!(bx_strobe_i)) begin``
+     - adc_sequencer
+     - killed (check)
+   * - M11
+     - adc_sequencer
+     - data
+     - ``omr_adc_sequencer.sv:36``
+     - const_step
+     - ``crossing_d = tick ? '0 : crossing_q + 16'd1;``
+
+       ``crossing_d = tick ? '0 : crossing_q + 16'd2;``
+     - adc_sequencer
+     - killed (check)
+   * - M12
+     - adc_sequencer
+     - control
+     - ``omr_adc_sequencer.sv:72``
+     - const_step
+     - ``due_d = 1'b0;``
+
+       ``due_d = 1'b1;``
+     - adc_sequencer
+     - killed (check)
+   * - M13
+     - formatter
+     - data
+     - ``omr_bit_packer.sv:55``
+     - and_or
+     - ``assign block_o.payload = (full || flush) ? acc_q[ACC_W-1-:BLOCK_W] :``
+
+       ``assign block_o.payload = (full && flush) ? acc_q[ACC_W-1-:BLOCK_W] :``
+     - formatter
+     - killed (check)
+   * - M14
+     - cmd_decoder
+     - control
+     - ``omr_cmd_decoder.sv:302``
+     - invert_if
+     - ``if (progress_q.cmd == REG_NONE) begin``
+
+       ``if (!(progress_q.cmd == REG_NONE)) begin``
+     - cmd_decoder
+     - killed (check, now line 298)
+   * - M15
+     - cmd_decoder
+     - control
+     - ``omr_cmd_decoder.sv:316``
+     - invert_if
+     - ``if (progress_q.addressed) begin``
+
+       ``if (!(progress_q.addressed)) begin``
+     - cmd_decoder
+     - killed (check, now line 312)
+   * - M16
+     - merge_tree
+     - control
+     - ``omr_eoc_fifo.sv:104``
+     - invert_if
+     - ``if (push) begin``
+
+       ``if (!(push)) begin``
+     - merge_tree
+     - killed (check)
+   * - M17
+     - event_builder
+     - control
+     - ``omr_event_builder.sv:136``
+     - invert_if
+     - ``end else if (take_desc) begin``
+
+       ``end else if (!(take_desc)) begin``
+     - event_builder
+     - killed (check, now line 137)
+   * - M18
+     - event_builder
+     - data
+     - ``omr_event_builder.sv:181``
+     - eq_ne
+     - ``assign room_one = (event_limit_i == '0) || (trailer_q.count < event_limit_i);``
+
+       ``assign room_one = (event_limit_i != '0) || (trailer_q.count < event_limit_i);``
+     - event_builder
+     - killed (assertion, now line 182)
+   * - M19
+     - event_builder
+     - control
+     - ``omr_event_builder.sv:260``
+     - invert_if
+     - ``if (push_ready) begin``
+
+       ``if (!(push_ready)) begin``
+     - event_builder
+     - killed (check, now line 261)
+   * - M20
+     - event_builder
+     - data
+     - ``omr_event_builder.sv:310``
+     - const_step
+     - ``trailer_d.timeout = 1'b1;``
+
+       ``trailer_d.timeout = 1'b0;``
+     - event_builder
+     - killed (check, now line 312)
+   * - M21
+     - trigger_manager
+     - control
+     - ``omr_event_fifo.sv:51``
+     - add_sub
+     - ``pointers_d.write_ptr = pointers_q.write_ptr + 1'b1;``
+
+       ``pointers_d.write_ptr = pointers_q.write_ptr - 1'b1;``
+     - trigger_manager
+     - killed (assertion)
+   * - M22
+     - formatter
+     - data
+     - ``omr_formatter.sv:157``
+     - and_or
+     - ``assign pick_status = status_pending_q && (!readback_valid || status_turn_q);``
+
+       ``assign pick_status = status_pending_q || (!readback_valid || status_turn_q);``
+     - formatter
+     - killed (assertion)
+   * - M23
+     - global_regs
+     - control
+     - ``omr_global_regs.sv:185``
+     - invert_if
+     - ``if (request_q.data < REG_DATA_W'(MIN_LATENCY)) begin``
+
+       ``if (!(request_q.data < REG_DATA_W'(MIN_LATENCY))) begin``
+     - global_regs
+     - killed (assertion)
+   * - M24
+     - global_regs
+     - data
+     - ``omr_global_regs.sv:391``
+     - bit_index
+     - ``read_defined[1][index] = 1'b1;``
+
+       ``read_defined[0][index] = 1'b1;``
+     - global_regs
+     - killed (check)
+   * - M25
+     - global_regs
+     - data
+     - ``omr_global_regs.sv:401``
+     - bit_index
+     - ``read_table[2][REG_LOSS_HI[3:0]] = loss_value[31:16];``
+
+       ``read_table[1][REG_LOSS_HI[3:0]] = loss_value[31:16];``
+     - global_regs
+     - killed (check)
+   * - M26
+     - lanes
+     - control
+     - ``omr_lanes.sv:37``
+     - swap_ternary
+     - ``phase_q <= bx_strobe_i ? '0 : phase_q + 1'b1;``
+
+       ``phase_q <= bx_strobe_i ? phase_q + 1'b1 : '0;``
+     - lanes
+     - killed (assertion)
+   * - M27
+     - formatter
+     - control
+     - ``omr_record_coder.sv:125``
+     - add_sub
+     - ``assign count_next = count_q + COUNT_W'(beat_i.valid[0]) + COUNT_W'(beat_i.valid[1]);``
+
+       ``assign count_next = count_q + COUNT_W'(beat_i.valid[0]) - COUNT_W'(beat_i.valid[1]);``
+     - formatter
+     - killed (assertion)
+   * - M28
+     - formatter
+     - control
+     - ``omr_record_coder.sv:202``
+     - invert_if
+     - ``if (take_beat) begin``
+
+       ``if (!(take_beat)) begin``
+     - formatter
+     - killed (check)
+   * - M29
+     - trigger_manager
+     - control
+     - ``omr_trigger_manager.sv:251``
+     - and_or
+     - ``assign open_new  = issue && nearly_full && !extend && !fifo_full;``
+
+       ``assign open_new  = issue && nearly_full && !extend || !fifo_full;``
+     - trigger_manager
+     - killed (check)
+   * - M30
+     - trigger_manager
+     - data
+     - ``omr_trigger_manager.sv:256``
+     - and_or
+     - ``assign l1id_base = (close && command_q.ecr) ? '0 : l1id_q;``
+
+       ``assign l1id_base = (close || command_q.ecr) ? '0 : l1id_q;``
+     - trigger_manager
+     - killed (check)
