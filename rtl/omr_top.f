@@ -10,6 +10,8 @@ ${OMR_ROOT}/rtl/matrix/omr_broadcast.sv
 ${OMR_ROOT}/rtl/matrix/omr_hit_or.sv
 ${OMR_ROOT}/rtl/matrix/omr_matrix.sv
 ${OMR_ROOT}/rtl/periph/omr_cmd_decoder.sv
+${OMR_ROOT}/rtl/periph/omr_tag_pool.sv
+${OMR_ROOT}/rtl/periph/omr_event_fifo.sv
 ${OMR_ROOT}/rtl/periph/omr_trigger_manager.sv
 ${OMR_ROOT}/rtl/periph/omr_global_regs.sv
 ${OMR_ROOT}/rtl/periph/omr_cal_sequencer.sv
@@ -18,6 +20,8 @@ ${OMR_ROOT}/rtl/periph/omr_eoc_fifo.sv
 ${OMR_ROOT}/rtl/periph/omr_merge_node.sv
 ${OMR_ROOT}/rtl/periph/omr_merge_tree.sv
 ${OMR_ROOT}/rtl/periph/omr_event_builder.sv
+${OMR_ROOT}/rtl/periph/omr_record_coder.sv
+${OMR_ROOT}/rtl/periph/omr_bit_packer.sv
 ${OMR_ROOT}/rtl/periph/omr_formatter.sv
 ${OMR_ROOT}/rtl/periph/omr_block_fifo.sv
 ${OMR_ROOT}/rtl/periph/omr_lane_tx.sv

@@ -53,6 +53,7 @@ module omr_top
   col_word_t   [CORE_COLS-1:0] col_word;
   logic        [CORE_COLS-1:0][LOSS_W-1:0] col_lost;
   pixcfg_rsp_t                pixcfg_rsp;
+  logic                       matrix_seu;
 
   omr_periphery #(
       .CORE_ROWS  (CORE_ROWS),
@@ -77,7 +78,8 @@ module omr_top
       .col_word_i      (col_word),
       .col_ready_o     (col_ready),
       .col_lost_i      (col_lost),
-      .pixcfg_rsp_i    (pixcfg_rsp)
+      .pixcfg_rsp_i    (pixcfg_rsp),
+      .matrix_seu_i    (matrix_seu)
   );
 
   omr_matrix #(
@@ -96,7 +98,8 @@ module omr_top
       .col_word_o     (col_word),
       .col_ready_i    (col_ready),
       .col_lost_o     (col_lost),
-      .pixcfg_rsp_o   (pixcfg_rsp)
+      .pixcfg_rsp_o   (pixcfg_rsp),
+      .seu_o          (matrix_seu)
   );
 
 endmodule

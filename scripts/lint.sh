@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on each shipped build: full size and 64 x 64.
+# slang lints the whole top at full size and at 64 x 64. Verilator -Wall lints
+# the periphery and the core at full size and the whole top at 2 x 2 cores.
+# Verilator's run time grows with the number of cores (about ten seconds per
+# core), so its whole-top run uses the smallest matrix that still builds every
+# level of the hierarchy.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
@@ -7,10 +11,10 @@ build=$root/build/lint
 mkdir -p "$build"
 "$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" >"$build/omr_top.f"
 status=0
-for size in full:48:56 small:8:8; do
-  IFS=: read -r name rows cols <<<"$size"
-  params="-GCORE_ROWS=$rows -GCORE_COLS=$cols"
-  if verilator --lint-only -Wall $params --top-module omr_top \
+
+verilator_lint() {
+  local name=$1 top=$2 params=$3
+  if timeout 900 verilator --lint-only -Wall $params --top-module "$top" \
     "$root/rtl/lint/waivers.vlt" -f "$build/omr_top.f" >"$build/verilator_$name.log" 2>&1; then
     echo "lint verilator $name: clean"
   else
@@ -18,7 +22,11 @@ for size in full:48:56 small:8:8; do
     echo "lint verilator $name: FAILED"
     status=1
   fi
-  if slang --top omr_top $params -f "$build/omr_top.f" >"$build/slang_$name.log" 2>&1 &&
+}
+
+slang_lint() {
+  local name=$1 params=$2
+  if timeout 900 slang --top omr_top $params -f "$build/omr_top.f" >"$build/slang_$name.log" 2>&1 &&
     ! grep -q -E "warning|error" "$build/slang_$name.log"; then
     echo "lint slang $name: clean"
   else
@@ -26,5 +34,11 @@ for size in full:48:56 small:8:8; do
     echo "lint slang $name: FAILED"
     status=1
   fi
-done
+}
+
+slang_lint full "-GCORE_ROWS=48 -GCORE_COLS=56"
+slang_lint small "-GCORE_ROWS=8 -GCORE_COLS=8"
+verilator_lint periphery omr_periphery "-GCORE_ROWS=48 -GCORE_COLS=56"
+verilator_lint core omr_core ""
+verilator_lint top_2x2 omr_top "-GCORE_ROWS=2 -GCORE_COLS=2"
 exit $status
