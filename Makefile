@@ -1,7 +1,7 @@
 OMR_ROOT := $(CURDIR)
 export OMR_ROOT
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab mutants formal perf clean
 
 all: lint elab test
 
@@ -16,6 +16,13 @@ test:
 
 mutants:
 	scripts/mutants_run.sh
+
+formal:
+	scripts/formal.sh
+
+perf:
+	python3 -m pip install --quiet scipy
+	scripts/perf.sh
 
 clean:
 	rm -rf build

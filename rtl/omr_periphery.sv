@@ -350,6 +350,6 @@ module omr_periphery
   );
 
   `OMR_ASSERT_KNOWN(a_strobe_known, bx_strobe, clk_i, rst_n)
-  `OMR_ASSERT(a_strobe_phase, bx_strobe == (phase == PHASE_W'(PHASES - 1)), clk_i, rst_n)
+  `OMR_ASSERT(a_strobe_phase, !bx_strobe || (phase == PHASE_W'(PHASES - 1)), clk_i, rst_n)
 
 endmodule

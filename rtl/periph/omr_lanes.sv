@@ -28,13 +28,18 @@ module omr_lanes
   `OMR_ASSERT_INIT(a_fetch_fits, 32'(FETCH_PHASE) + LANES <= 32'(SEND_PHASE))
 
   // PHASE
+  // The counter locks to the first strobe after reset, whose phase depends on
+  // how the crossing counter leaves reset, so the phase check waits for it.
   logic [PHASE_W-1:0] phase_q;
+  logic               locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
+      phase_q  <= '0;
+      locked_q <= 1'b0;
     end else begin
-      phase_q <= bx_strobe_i ? '0 : phase_q + 1'b1;
+      phase_q  <= bx_strobe_i ? '0 : phase_q + 1'b1;
+      locked_q <= locked_q || bx_strobe_i;
     end
   end
 
@@ -130,7 +135,7 @@ module omr_lanes
     );
   end
 
-  `OMR_ASSERT(a_strobe_phase, bx_strobe_i |-> phase_q == 3'(PHASES - 1), clk_i, rst_ni)
+  `OMR_ASSERT(a_strobe_phase, bx_strobe_i && locked_q |-> phase_q == 3'(PHASES - 1), clk_i, rst_ni)
   `OMR_ASSERT(a_lanes_in_step, lane_need == '0 || lane_need == '1, clk_i, rst_ni)
   `OMR_ASSERT(a_slot_closed, slot_open |-> !slot_q, clk_i, rst_ni)
   `OMR_ASSERT(a_no_fetch_in_marker, block_ready_o |-> !marker_q && phase_q < SEND_PHASE, clk_i,

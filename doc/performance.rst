@@ -1,0 +1,220 @@
+Performance
+===========
+
+The performance targets are measured by ``make perf``, which runs
+``scripts/perf.sh``. It is not part of ``make test``, because its runs take
+from minutes to hours. Every figure in this note was measured by ``make perf``
+or by one of its benches on its own.
+
+Workload
+--------
+
+The design point is 1.5e9 hits/cm^2/s on 50 x 50 um pixels with 25 ns
+crossings, so every pixel fires with probability 9.375e-4 per crossing. Hits
+come in clusters with the size table below (mean 3.9 pixels). A cluster grows
+from a seed pixel by random steps to free neighbours. Clusters fall uniformly
+on a torus, so a small patch of pixels sees the neighbourhood of the matrix
+centre.
+
+.. list-table:: Cluster model
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - cluster size 1 to 8
+     - 10, 15, 20, 20, 15, 10, 5, 5 %
+   * - seed pulse
+     - 4 to 14 crossings, or 16 to 30 with 5 % probability
+   * - neighbour pulse
+     - 1 plus two draws of 0 to 3 crossings
+   * - time walk
+     - a neighbour of 1 or 2 crossings fires one crossing late with 50 %
+       probability
+   * - front end
+     - ``FRONTEND`` reset value (ToT limit 15, association on, threshold 2)
+   * - triggers
+     - every crossing triggered with probability 1/40 (1 MHz), latency 500
+
+Region buffer loss model
+------------------------
+
+A region receives groups of entries as a Poisson process. A group is a run of
+entries opened in consecutive crossings, which happens when time walk puts
+part of a cluster into the next crossing. We mark each entry of a group as
+one of:
+
+- ``L``, the first entry, held for ``D = LATENCY + EXPIRY_MARGIN`` = 511
+  crossings,
+- ``F``, a follower that keeps hits of its own and is also held for ``D``,
+- ``S``, a follower whose hits all move into the previous entry, so it is
+  released within a few crossings.
+
+The rate ``lambda_g`` of every group kind ``g`` per region and crossing is
+counted by the region bench from its cluster source, independently of the
+design. ``scripts/loss_model.py`` then solves a continuous-time Markov chain
+with SciPy. The state is ``(a, b)``, with ``a`` long entries held alone and
+``b`` pairs that arrived together, where ``a + 2b <= BUFFER_DEPTH``. An
+arriving group fills free places in order. An ``S`` member needs a free place
+but holds none, and members that find the buffer full are lost. Each single
+leaves at rate ``1/D``, and each pair leaves at rate ``1/D`` as one, because
+the two fixed holds end one crossing apart. The predicted loss is
+
+.. math::
+
+   P_{loss} = \frac{\sum_g \lambda_g \sum_s \pi_s B_g(s)}{\sum_g \lambda_g |g|}
+
+where ``pi`` is the stationary distribution, ``B_g(s)`` the number of members
+of group ``g`` lost in state ``s`` and ``|g|`` its number of entries. With
+single arrivals only this is the Erlang B formula, which depends on the
+holding time through its mean alone. We keep the pairs together because a
+chain with independent departures predicts about 25 % less loss at 2.5 times
+the design rate than a simulation with fixed holding times.
+
+The model picks three rate scales between 2.5 and 4 times the design rate at
+which it predicts 0.5 % to 5 % loss (the lowest, middle and highest of a grid
+in steps of 0.125).
+
+Benches
+-------
+
+.. list-table:: Benches in ``dv/perf``
+   :header-rows: 1
+
+   * - Bench
+     - Design under test
+     - Measures
+   * - ``tb_perf_region``
+     - 128 ``omr_pixel_region`` on a 16 x 32 pixel torus, no triggers
+     - entries lost to a full buffer, against the loss model
+   * - ``tb_perf_buffer``
+     - none, a model of every region buffer of the matrix
+     - inefficiency in triggered crossings at the design point
+   * - ``tb_perf_link``
+     - full-size ``omr_periphery`` (56 columns, 32 tags)
+     - link payload, truncation, latency, loss at 1.5 times the rate
+   * - ``tb_perf_column``
+     - ``omr_column`` of 4 cores
+     - hits of triggered crossings read out of the RTL column
+
+The region bench counts a lost entry for every clock in which a region
+reports lost hits, and checks that it reports all leading edges of that
+crossing at once.
+
+The inefficiency is region-local, but the RTL region simulates at about
+100,000 region-clocks per second, so a full column would take hours for
+20,000 triggers. ``tb_perf_buffer`` therefore applies the rules of the
+specification (one entry per crossing with leading edges, release at expiry,
+time-walk association) to all 43,008 regions of the matrix. An entry of a
+triggered crossing is held until its read, which is taken as 160 crossings
+(4 us) after the trigger, the latency target. A hit of a triggered crossing
+counts as lost when its entry, or the follower that would have moved it, found
+the buffer full. The region bench checks the same buffer rule on the RTL at
+raised rates, and ``tb_perf_column`` checks the readout of triggered crossings
+on a short RTL column.
+
+The link bench drives the command input with sync frames and then one frame
+per four crossings, a trigger frame whenever one of its four crossings is
+triggered and an idle frame otherwise. A matrix model at the column interface
+answers every trigger broadcast. It draws the clusters of the triggered
+crossing and of the crossing before it, applies time-walk association, and
+offers each column its records in core-row and region order, one per clock,
+followed by the token. The first word of a column is offered
+``BCAST_LATENCY + TOKEN_DELAY + 2 * CORE_ROWS`` (120) clocks after the
+broadcast, allowing two clocks per core for the token, and every record
+delays the token by one clock. The lane words pass the receiver of the lane
+tests, and every event is decoded and compared with the records offered.
+
+- The payload fraction counts non-idle blocks in the slots between the first
+  trigger and the last trailer, over four times the number of slots.
+- The latency runs from the crossing in which the last bit of the trigger
+  frame is sampled to the crossing in which the last bit of the event's
+  trailer leaves the lane.
+- The 1.5 times run raises the hit rate and keeps 1 MHz of triggers.
+  ``EVENT_LIMIT`` stays at zero, so a pass needs every event complete and
+  none without a tag.
+
+Results
+-------
+
+.. list-table:: Targets as measured by ``make perf``
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Measured
+     - Run
+     - Verdict
+   * - inefficiency at the design point
+     - below 0.1 %
+     - 0.0035 % (111 of 3,208,544 hits)
+     - region model, 20,000 triggers, 797,867 crossings
+     - pass
+   * - region overflow at 2.5 x
+     - within 25 % of the model
+     - 0.645 %, model 0.829 % (-22 %)
+     - 128 RTL regions, 60,000 crossings
+     - pass
+   * - region overflow at 3.0 x
+     - within 25 % of the model
+     - 1.725 %, model 2.005 % (-14 %)
+     - 128 RTL regions, 60,000 crossings
+     - pass
+   * - region overflow at 3.5 x
+     - within 25 % of the model
+     - 3.546 %, model 3.794 % (-6.5 %)
+     - 128 RTL regions, 60,000 crossings
+     - pass
+   * - payload at the design point
+     - at most 75 %, no truncation
+     - 45.8 %, no truncated event
+     - periphery, 20,000 triggers
+     - pass
+   * - 99.9th-percentile latency
+     - under 4 us
+     - 3.225 us (median 1.15 us, largest 4.65 us)
+     - periphery, 20,000 triggers
+     - pass
+   * - 1.5 x design rate
+     - nothing lost but flagged truncations
+     - 20,000 events complete, none empty or truncated, payload 67.2 %
+     - periphery, 20,000 triggers
+     - pass
+
+The RTL column of 4 cores found all 490 hits of 2,000 triggered crossings,
+with none missing or extra. A token left the empty column 26 clocks after
+the broadcast reached its foot, which the 120 clocks of the link model cover
+for 4 cores but were not checked against a 48-core column.
+
+Shorter region runs of 12,000 crossings at 3.0 and 3.5 times the rate gave
+-22.7 % and -10.5 % against the model, with every lost hit matched to the
+leading edges of its crossing.
+
+Every event of both periphery runs was decoded from the lane words and
+matched record for record with the matrix model. At 1.5 times the rate the
+99.9th-percentile latency is 7.0 us, and the columns were held back for
+295,405 column-clocks, which the link bench does not turn into region
+occupancy.
+
+Every region run measured less loss than the group model, by 6 to 23 %. The
+shortfall is seen on first entries as well as on followers, so it does not
+come from the group kinds alone, and its cause is open.
+
+The runs reported no failed comparison, but the RTL raised assertion
+failures around reset, which ``make perf`` reports as misses:
+
+- ``omr_periphery`` ``a_strobe_phase`` fails on the first clock after the
+  internal reset is released, and ``omr_lanes`` ``a_strobe_phase`` eight
+  clocks later.
+- In ``omr_column`` every readout raises ``a_wait_range`` and
+  ``a_no_match_after_token`` on the first clock edge while ``rst_ni`` is
+  held low.
+
+Not run
+-------
+
+- The inefficiency was not measured on RTL at full height, because an RTL
+  column of 48 cores simulates at about 130 clocks per second.
+- The column delay of the link model was not calibrated against a full RTL
+  column.
+- The region occupancy caused by column back-pressure at 1.5 times the rate
+  was not measured.

@@ -1,0 +1,224 @@
+// Buffer overflow of RTL pixel regions fed by the cluster source on a torus.
+`timescale 1ns / 1ps
+
+module tb_perf_region;
+  import omr_pkg::*;
+  import omr_perf_pkg::*;
+
+  parameter int unsigned BUFFER_DEPTH = 8;
+  parameter int unsigned ROWS = 16;  // pixel torus
+  parameter int unsigned COLS = 32;
+
+  localparam int unsigned REGIONS = ROWS * COLS / PIXELS_PER_REGION;
+  localparam int unsigned REGION_COLS = COLS / 2;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // DESIGN UNDER TEST
+  bcast_t                                      bcast;
+  logic   [REGIONS-1:0][PIXELS_PER_REGION-1:0] discriminator;
+  logic   [REGIONS-1:0][                  2:0] lost;
+
+  for (genvar region = 0; region < REGIONS; region++) begin : g_region
+    omr_pixel_region #(
+        .BUFFER_DEPTH(BUFFER_DEPTH)
+    ) u_region (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .bcast_i        (bcast),
+        .discriminator_i(discriminator[region]),
+        .enable_i       ('1),
+        .read_tag_i     ('0),
+        .read_active_i  (1'b0),
+        .tagged_o       (),
+        .readable_o     (),
+        .hit_map_o      (),
+        .tot_o          (),
+        .read_i         (1'b0),
+        .lost_o         (lost[region]),
+        .match_o        (),
+        .match_tag_o    ()
+    );
+  end
+
+  // RUN SETTINGS
+  int unsigned rate_milli = 1000;
+  int unsigned crossings = 200_000;
+  int unsigned warmup = 1500;
+  pixel_field  field;
+  edge_book    book;
+
+  // TALLIES
+  longint entries = 0;
+  longint hits = 0;
+  longint lost_entries = 0;
+  longint lost_hits = 0;
+  longint mismatched = 0;
+  longint checks = 0;
+  localparam int unsigned HISTORY = 4;  // crossings of leading edges kept per region
+  int     edge_crossing[REGIONS] [HISTORY];
+  int     edge_count   [REGIONS] [HISTORY];
+  string  open_group   [REGIONS];
+  int     open_start   [REGIONS];
+  int     groups       [string];
+  longint members      [byte];
+  longint lost_members [byte];
+
+  function automatic int region_of(int pixel);
+    int row = pixel / COLS;
+    int col = pixel % COLS;
+    return (row / 2) * REGION_COLS + col / 2;
+  endfunction
+
+  function automatic int pixel_in_region(int pixel);
+    int row = pixel / COLS;
+    int col = pixel % COLS;
+    return 2 * (row % 2) + (col % 2);
+  endfunction
+
+  function automatic void close_group(int region);
+    if (open_group[region].len() != 0 && open_start[region] >= int'(warmup)) begin
+      if (groups.exists(open_group[region])) groups[open_group[region]]++;
+      else groups[open_group[region]] = 1;
+    end
+    open_group[region] = "";
+  endfunction
+
+  // CROSSING STEP
+  function automatic void crossing_step(int n);
+    pulse_t edges[$];
+    int ends[$];
+    int touched[$];
+    field.step(n, edges, ends);
+    foreach (ends[index]) begin
+      discriminator[region_of(ends[index])][pixel_in_region(ends[index])] = 1'b0;
+    end
+    foreach (edges[index]) begin
+      int region = region_of(edges[index].pixel);
+      int pixel = pixel_in_region(edges[index].pixel);
+      discriminator[region][pixel] = 1'b1;
+      if (book.get(n, region).edges == 0) touched.push_back(region);
+      book.add(n, region, pixel, edges[index].length);
+    end
+    foreach (touched[index]) begin
+      int  region = touched[index];
+      byte kind = book.member(n, region);
+      int  count = $countones(book.get(n, region).edges);
+      if (kind == "L") begin
+        close_group(region);
+        open_start[region] = n;
+      end
+      open_group[region] = {open_group[region], string'(kind)};
+      edge_crossing[region][n%HISTORY] = n;
+      edge_count[region][n%HISTORY] = count;
+      if (n >= int'(warmup)) begin
+        entries++;
+        hits += count;
+        members[kind]++;
+      end
+    end
+    book.forget_before(n - 2);
+  endfunction
+
+  // STIMULUS
+  always @(negedge clk) begin
+    int n;
+    int phase;
+    n = int'(cycle / PHASES);
+    phase = int'(cycle % PHASES);
+    bcast.bx_strobe <= 1'b0;
+    bcast.expire_valid <= 1'b0;
+    if (rst_n) begin
+      if (phase == 0) crossing_step(n);
+      if (phase == 3) begin
+        bcast.expire_valid <= 1'b1;
+        bcast.expire_stamp <= STAMP_W'(n - int'(HOLD));
+      end
+      if (phase == PHASES - 1) begin
+        bcast.bx_strobe <= 1'b1;
+        bcast.bx_stamp  <= STAMP_W'(n);
+      end
+    end
+  end
+
+  // LOSSES
+  // Every leading edge of a crossing shares one entry, so a loss must take
+  // all of them at once. A loss shows within a crossing of its strobe, so it
+  // belongs to the crossing before the current one.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      for (int region = 0; region < REGIONS; region++) begin
+        if (lost[region] != 0) begin
+          int n;
+          int count;
+          n = int'(cycle / PHASES) - 1;
+          count = (edge_crossing[region][n%HISTORY] == n) ? edge_count[region][n%HISTORY] : 0;
+          if (n >= int'(warmup)) begin
+            lost_members[book.member(n, region)]++;
+            lost_entries++;
+            lost_hits += lost[region];
+            checks++;
+            if (int'(lost[region]) != count) begin
+              mismatched++;
+              if (mismatched <= 10)
+                $display(
+                    "FAIL region %0d lost %0d hits in crossing %0d, which had %0d",
+                    region,
+                    lost[region],
+                    n,
+                    count
+                );
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > longint'(crossings + warmup + 100) * PHASES) $fatal(1, "watchdog expired");
+  end
+
+  initial begin
+    void'($value$plusargs("rate_milli=%d", rate_milli));
+    void'($value$plusargs("crossings=%d", crossings));
+    field = new(ROWS, COLS, real'(rate_milli) / 1000.0);
+    book = new();
+    bcast = '0;
+    bcast.tot_limit = TOT_W'(TOT_LIMIT);
+    bcast.tw_enable = 1'b1;
+    bcast.tw_threshold = TOT_W'(TW_THRESHOLD);
+    discriminator = '0;
+    foreach (edge_crossing[region, index]) edge_crossing[region][index] = -1;
+    // A falling edge applies the asynchronous reset before the first clock.
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (cycle == longint'(crossings + warmup) * PHASES);
+    repeat (4 * PHASES) @(posedge clk);
+    for (int region = 0; region < REGIONS; region++) close_group(region);
+
+    $display("perf region depth %0d regions %0d crossings %0d rate_milli %0d hold %0d",
+             BUFFER_DEPTH, REGIONS, crossings, rate_milli, HOLD);
+    foreach (groups[kind]) $display("perf arrivals %s %0d", kind, groups[kind]);
+    foreach (members[kind]) begin
+      $display("perf members %s entries %0d lost %0d", string'(kind), members[kind],
+               lost_members.exists(kind) ? lost_members[kind] : 0);
+    end
+    $display("perf entries %0d lost_entries %0d hits %0d lost_hits %0d busy_drops %0d", entries,
+             lost_entries, hits, lost_hits, field.busy_drops);
+    $display("perf overflow entries %.5f hits %.5f", real'(lost_entries) / real'(entries),
+             real'(lost_hits) / real'(hits));
+    if (entries == 0 || checks == 0 && rate_milli >= 2000) $display("FAIL nothing measured");
+    else if (mismatched == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
