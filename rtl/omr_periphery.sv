@@ -9,25 +9,25 @@ module omr_periphery
     parameter int unsigned NUM_TAGS = 32,
     parameter int unsigned MAX_LATENCY = 500
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic        [      CHIP_ID_W-1:0]     chip_id_i,
-    input  logic        [                3:0]     cmd_nibble_i,
-    output logic                                  bx_clk_o,
-    output logic        [          LANES-1:0][LANE_WORD_W-1:0] lane_word_o,
-    output logic                                  cal_inject_o,
-    output logic        [     CAL_FINE_W-1:0]     cal_fine_delay_o,
-    output logic        [                2:0]     adc_select_o,
-    output logic                                  adc_start_o,
-    input  logic                                  adc_valid_i,
-    input  logic        [          ADC_W-1:0]     adc_data_i,
-    output bcast_t                                bcast_o,
-    input  logic        [      CORE_COLS-1:0]     col_valid_i,
-    input  col_word_t   [      CORE_COLS-1:0]     col_word_i,
-    output logic        [      CORE_COLS-1:0]     col_ready_o,
-    input  logic        [      CORE_COLS-1:0][     LOSS_W-1:0] col_lost_i,
-    input  pixcfg_rsp_t                           pixcfg_rsp_i,
-    input  logic                                  matrix_seu_i
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic        [ CHIP_ID_W-1:0]                  chip_id_i,
+    input  logic        [           3:0]                  cmd_nibble_i,
+    output logic                                          bx_clk_o,
+    output logic        [     LANES-1:0][LANE_WORD_W-1:0] lane_word_o,
+    output logic                                          cal_inject_o,
+    output logic        [CAL_FINE_W-1:0]                  cal_fine_delay_o,
+    output logic        [           2:0]                  adc_select_o,
+    output logic                                          adc_start_o,
+    input  logic                                          adc_valid_i,
+    input  logic        [     ADC_W-1:0]                  adc_data_i,
+    output bcast_t                                        bcast_o,
+    input  logic        [ CORE_COLS-1:0]                  col_valid_i,
+    input  col_word_t   [ CORE_COLS-1:0]                  col_word_i,
+    output logic        [ CORE_COLS-1:0]                  col_ready_o,
+    input  logic        [ CORE_COLS-1:0][     LOSS_W-1:0] col_lost_i,
+    input  pixcfg_rsp_t                                   pixcfg_rsp_i,
+    input  logic                                          matrix_seu_i
 );
 
   `OMR_ASSERT_INIT(a_rows_used, CORE_ROWS <= MAX_CORE_ROWS)
@@ -56,28 +56,28 @@ module omr_periphery
   );
 
   // CONFIGURATION AND MONITORING
-  omr_cfg_t     cfg;
-  omr_monitor_t monitor;
-  status_t      status;
-  pixcfg_req_t  pixcfg_req;
+  omr_cfg_t                      cfg;
+  omr_monitor_t                  monitor;
+  status_t                       status;
+  pixcfg_req_t                   pixcfg_req;
 
   // CROSSING CLOCK
-  logic [PHASE_W-1:0] phase;
-  logic               bx_strobe;
+  logic         [   PHASE_W-1:0] phase;
+  logic                          bx_strobe;
 
   // COMMAND DECODER
-  logic                  trigger_valid;
-  logic [PATTERN_W-1:0]  trigger_pattern;
-  logic [TRIG_TAG_W-1:0] trigger_tag;
-  logic                  ecr;
-  logic                  bcr;
-  logic                  cal;
-  reg_req_t              reg_req;
-  logic                  cmd_locked;
-  logic                  cmd_invalid;
-  logic                  cmd_protocol;
-  logic                  trig_lost;
-  logic                  cmd_seu;
+  logic                          trigger_valid;
+  logic         [ PATTERN_W-1:0] trigger_pattern;
+  logic         [TRIG_TAG_W-1:0] trigger_tag;
+  logic                          ecr;
+  logic                          bcr;
+  logic                          cal;
+  reg_req_t                      reg_req;
+  logic                          cmd_locked;
+  logic                          cmd_invalid;
+  logic                          cmd_protocol;
+  logic                          trig_lost;
+  logic                          cmd_seu;
 
   omr_cmd_decoder u_cmd_decoder (
       .clk_i            (clk_i),
@@ -102,16 +102,17 @@ module omr_periphery
   );
 
   // TRIGGER AND TAG MANAGER
-  bcast_t                trigger_bcast;
-  logic                  desc_valid;
-  logic                  desc_ready;
-  event_desc_t           desc;
-  logic                  release_valid;
-  logic [     TAG_W-1:0] release_tag;
-  logic                  empty_event;
-  logic [    L1ID_W-1:0] l1id;
-  logic [    BCID_W-1:0] bcid;
-  logic                  trigger_seu;
+  bcast_t                   trigger_bcast;
+  logic                     desc_valid;
+  logic                     desc_ready;
+  event_desc_t              desc;
+  logic                     desc_coalesced;
+  logic                     release_valid;
+  logic        [ TAG_W-1:0] release_tag;
+  logic                     empty_event;
+  logic        [L1ID_W-1:0] l1id;
+  logic        [BCID_W-1:0] bcid;
+  logic                     trigger_seu;
 
   omr_trigger_manager #(
       .NUM_TAGS   (NUM_TAGS),
@@ -131,6 +132,7 @@ module omr_periphery
       .bcast_o          (trigger_bcast),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),
+      .desc_coalesced_o (desc_coalesced),
       .desc_ready_i     (desc_ready),
       .release_valid_i  (release_valid),
       .release_tag_i    (release_tag),
@@ -204,6 +206,7 @@ module omr_periphery
       .bx_strobe_i     (bx_strobe),
       .desc_valid_i    (desc_valid),
       .desc_i          (desc),
+      .desc_coalesced_i(desc_coalesced),
       .desc_ready_o    (desc_ready),
       .root_valid_i    (root_valid),
       .root_i          (root),

@@ -24,18 +24,18 @@ module omr_eoc_fifo
   `OMR_ASSERT_INIT(a_column_range, COLUMN < (1 << COL_W))
 
   // STORAGE AND POINTERS
-  col_word_t                 mem_q          [DEPTH];
-  logic      [  PTR_W-1:0]   write_ptr_q;
-  logic      [  PTR_W-1:0]   read_ptr_q;
-  logic      [ FILL_W-1:0]   fill_q;
-  logic      [ FILL_W-1:0]   fill_d;
-  logic                      held_q;  // beat shown last clock and not taken
-  logic                      held_pair_q;
-  logic                      push;
-  logic                      pop;
-  logic                      pair;
-  col_word_t                 first_word;
-  col_word_t                 second_word;
+  col_word_t              mem_q                                          [DEPTH];
+  logic      [ PTR_W-1:0] write_ptr_q;
+  logic      [ PTR_W-1:0] read_ptr_q;
+  logic      [FILL_W-1:0] fill_q;
+  logic      [FILL_W-1:0] fill_d;
+  logic                   held_q;  // beat shown last clock and not taken
+  logic                   held_pair_q;
+  logic                   push;
+  logic                   pop;
+  logic                   pair;
+  col_word_t              first_word;
+  col_word_t              second_word;
 
   assign col_ready_o = (fill_q != FILL_W'(DEPTH));
   assign push = col_valid_i && col_ready_o;
@@ -107,13 +107,17 @@ module omr_eoc_fifo
   end
 
   // ASSERTIONS
+  logic col_waits;
+  logic beat_waits;
+
+  assign col_waits  = col_valid_i && !col_ready_o;
+  assign beat_waits = beat_valid_o && !beat_ready_i;
+
   `OMR_ASSERT(a_fill_range, fill_q <= FILL_W'(DEPTH), clk_i, rst_ni)
-  `OMR_ASSERT(a_col_stable, col_valid_i && !col_ready_o |=> col_valid_i && $stable(col_word_i),
-              clk_i, rst_ni)
-  `OMR_ASSERT(a_beat_stable,
-              beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o.valid)
-                  && $stable(beat_o.word[0]) && (!pair || $stable(beat_o.word[1])),
-              clk_i, rst_ni)
+  `OMR_ASSERT(a_col_stable, col_waits |=> col_valid_i && $stable(col_word_i), clk_i, rst_ni)
+  `OMR_ASSERT(a_beat_held, beat_waits |=> beat_valid_o && $stable(beat_o.valid), clk_i, rst_ni)
+  `OMR_ASSERT(a_beat_first, beat_waits |=> $stable(beat_o.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_beat_second, beat_waits && pair |=> $stable(beat_o.word[1]), clk_i, rst_ni)
   `OMR_ASSERT(a_token_last, !(pair && first_word.token), clk_i, rst_ni)
   `OMR_ASSERT(a_pair_filled, !(beat_valid_o && pair) || fill_q >= FILL_W'(2), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_col_valid_known, col_valid_i, clk_i, rst_ni)

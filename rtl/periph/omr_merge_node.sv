@@ -90,22 +90,24 @@ module omr_merge_node
   );
 
   // ASSERTIONS
-  `OMR_ASSERT(a_left_stable,
-              left_valid_i && !left_ready_o |=> left_valid_i && $stable(left_i.valid)
-                  && $stable(left_i.word[0]), clk_i, rst_ni)
-  `OMR_ASSERT(a_right_stable,
-              right_valid_i && !right_ready_o |=> right_valid_i && $stable(right_i.valid)
-                  && $stable(right_i.word[0]), clk_i, rst_ni)
-  `OMR_ASSERT(a_left_beat_shape,
-              !left_valid_i || (left_i.valid[0] && !(left_lone_token && left_i.valid[1])), clk_i,
-              rst_ni)
-  `OMR_ASSERT(a_right_beat_shape,
-              !right_valid_i || (right_i.valid[0]
-                  && !(right_i.word[0].token && right_i.valid[1])), clk_i, rst_ni)
-  `OMR_ASSERT(a_push_nonempty, !push_valid || push_beat.valid[0], clk_i, rst_ni)
-  `OMR_ASSERT(a_out_shape,
-              !out_valid_o || (out_o.valid[0] && !(out_o.word[0].token && out_o.valid[1])),
-              clk_i, rst_ni)
+  function automatic logic well_formed(tree_beat_t beat);
+    return beat.valid[0] && !(beat.word[0].token && beat.valid[1]);
+  endfunction
+
+  logic left_waits;
+  logic right_waits;
+
+  assign left_waits  = left_valid_i && !left_ready_o;
+  assign right_waits = right_valid_i && !right_ready_o;
+
+  `OMR_ASSERT(a_left_held, left_waits |=> left_valid_i && $stable(left_i.valid), clk_i, rst_ni)
+  `OMR_ASSERT(a_left_stable, left_waits |=> $stable(left_i.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_right_held, right_waits |=> right_valid_i && $stable(right_i.valid), clk_i, rst_ni)
+  `OMR_ASSERT(a_right_stable, right_waits |=> $stable(right_i.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_left_shape, !left_valid_i || well_formed(left_i), clk_i, rst_ni)
+  `OMR_ASSERT(a_right_shape, !right_valid_i || well_formed(right_i), clk_i, rst_ni)
+  `OMR_ASSERT(a_push_shape, !push_valid || well_formed(push_beat), clk_i, rst_ni)
+  `OMR_ASSERT(a_out_shape, !out_valid_o || well_formed(out_o), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_phase_known, right_phase_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_ready_known, out_ready_i, clk_i, rst_ni)
 

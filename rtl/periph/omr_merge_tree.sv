@@ -78,8 +78,8 @@ module omr_merge_tree
             .out_ready_i  (link_ready[OUT])
         );
       end else begin : g_pass
-        assign link_valid[OUT] = link_valid[LEFT];
-        assign link_beat[OUT]  = link_beat[LEFT];
+        assign link_valid[OUT]  = link_valid[LEFT];
+        assign link_beat[OUT]   = link_beat[LEFT];
         assign link_ready[LEFT] = link_ready[OUT];
       end
     end
@@ -90,9 +90,13 @@ module omr_merge_tree
   assign root_o = link_beat[ROOT];
   assign link_ready[ROOT] = root_ready_i;
 
-  `OMR_ASSERT(a_root_stable,
-              root_valid_o && !root_ready_i |=> root_valid_o && $stable(root_o.valid)
-                  && $stable(root_o.word[0]), clk_i, rst_ni)
+  // ASSERTIONS
+  logic root_waits;
+
+  assign root_waits = root_valid_o && !root_ready_i;
+
+  `OMR_ASSERT(a_root_held, root_waits |=> root_valid_o && $stable(root_o.valid), clk_i, rst_ni)
+  `OMR_ASSERT(a_root_stable, root_waits |=> $stable(root_o.word[0]), clk_i, rst_ni)
   `OMR_ASSERT(a_root_shape,
               !root_valid_o || (root_o.valid[0] && !(root_o.word[0].token && root_o.valid[1])),
               clk_i, rst_ni)
