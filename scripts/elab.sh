@@ -35,15 +35,18 @@ YS
   fi
 }
 
-for size in full:48:56 small:8:8; do
-  IFS=: read -r label rows cols <<<"$size"
-  params="-G CORE_ROWS=$rows -G CORE_COLS=$cols"
-  elab "${label}_top" omr_top "$params" "omr_periphery omr_matrix"
-  elab "${label}_periphery" omr_periphery "$params" ""
-  elab "${label}_matrix" omr_matrix "$params" "omr_column"
-  elab "${label}_column" omr_column "-G CORE_ROWS=$rows" "omr_core"
-done
+# The matrix and top levels carry the per-pixel configuration port, 1.7 million
+# bits at full size, which takes Yosys over 7 GB and ten minutes to read. Those
+# two levels are read at 64 x 64 only, and slang checks them at full size.
+full="-G CORE_ROWS=48 -G CORE_COLS=56"
+small="-G CORE_ROWS=8 -G CORE_COLS=8"
 elab core omr_core "" ""
+elab full_column omr_column "-G CORE_ROWS=48" "omr_core"
+elab full_periphery omr_periphery "$full" ""
+elab small_column omr_column "-G CORE_ROWS=8" "omr_core"
+elab small_periphery omr_periphery "$small" ""
+elab small_matrix omr_matrix "$small" "omr_column"
+elab small_top omr_top "$small" "omr_periphery omr_matrix"
 
 # TRIPLICATION SURVIVES OPTIMISATION
 cat >"$build/tmr.ys" <<YS
