@@ -1,0 +1,736 @@
+// Column drain against a model of the readout order, with a behavioural region model.
+`timescale 1ns / 1ps
+
+module tb_column;
+  import omr_pkg::*;
+
+  parameter int unsigned CORE_ROWS = 6;
+  parameter int unsigned NUM_TAGS = 8;
+  parameter int unsigned EVENTS = 600;
+
+  localparam int unsigned REGIONS = REGIONS_PER_CORE;
+  localparam int unsigned PIXELS = PIXELS_PER_REGION;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+  localparam int unsigned WATCHDOG = 400_000;
+  localparam int unsigned RESET_CLOCKS = 10;
+
+  typedef logic [PIXELS-1:0][TOT_W-1:0] tot_t;
+
+  typedef enum {
+    READY_EARLY,  // readable when it is tagged
+    READY_LATE,   // becomes readable well inside the stale wait
+    READY_NEVER   // never readable, so read stale
+  } ready_e;
+
+  typedef struct {
+    bit               used;
+    bit               triggered;
+    int unsigned      tag;
+    logic [PIXELS-1:0] hit_map;
+    tot_t             tot_final;
+    tot_t             tot_partial;  // codes held while a pixel still counts
+    longint           ready_at;
+    ready_e           kind;
+  } entry_t;
+
+  typedef struct {
+    longint      at;
+    int unsigned row;
+    int unsigned region;
+    int unsigned slot;
+  } match_t;
+
+  // CLOCK, RESET, PHASE
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  int     phase = 0;
+
+  always #5 clk = ~clk;
+
+  // Flops start at random values and the reset stages only clear on a clock
+  // edge, so assertions stay off until reset has reached every level.
+  initial begin
+    #1 $assertoff;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    $asserton;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    phase <= (phase + 1) % PHASES;
+  end
+
+  // BROADCAST
+  // tap_* is what the spine delivers; core_* is the registered copy the
+  // regions and readouts see one clock later.
+  logic             tap_trig_valid = 1'b0;
+  logic [TAG_W-1:0] tap_trig_tag = '0;
+  logic             core_strobe;
+  logic             core_trig_valid;
+  logic [TAG_W-1:0] core_trig_tag;
+
+  always @(posedge clk) begin
+    core_trig_valid <= rst_n ? tap_trig_valid : 1'b0;
+    core_trig_tag   <= tap_trig_tag;
+  end
+
+  assign core_strobe = rst_n && (phase == PHASES - 1);
+
+  // DESIGN UNDER TEST: HEAD AND ONE STAGE PER CORE
+  logic             col_ready = 1'b0;
+  logic      [CORE_ROWS:0] bus_valid;
+  col_word_t [CORE_ROWS:0] bus_word;
+  logic      [CORE_ROWS:0] bus_ready;
+  logic                    head_seu;
+  logic      [CORE_ROWS-1:0] core_seu;
+
+  logic [CORE_ROWS-1:0][TAG_W-1:0]               read_tag;
+  logic [CORE_ROWS-1:0]                          read_active;
+  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_tagged;
+  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_readable;
+  logic [CORE_ROWS-1:0][REGIONS-1:0][PIXELS-1:0] m_hit_map;
+  tot_t [CORE_ROWS-1:0][REGIONS-1:0]             m_tot;
+  logic [CORE_ROWS-1:0][REGIONS-1:0]             read;
+  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_match;
+  logic [CORE_ROWS-1:0][REGIONS-1:0][TAG_W-1:0]  m_match_tag;
+  logic [CORE_ROWS-1:0]                          hold;
+  logic [CORE_ROWS-1:0]                          token_valid;
+  logic [CORE_ROWS-1:0][TAG_W-1:0]               token_tag;
+  logic [CORE_ROWS-1:0]                          token_take;
+  logic [CORE_ROWS-1:0]                          own_valid;
+  col_word_t [CORE_ROWS-1:0]                     own_word;
+  logic [CORE_ROWS-1:0]                          own_ready;
+
+  omr_column_head #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_head (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .trig_valid_i (tap_trig_valid),
+      .trig_tag_i   (tap_trig_tag),
+      .token_valid_o(bus_valid[0]),
+      .token_word_o (bus_word[0]),
+      .token_ready_i(bus_ready[0]),
+      .seu_o        (head_seu)
+  );
+
+  // The head adds one reset stage of its own, so the cores get one too.
+  logic core_rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_rst_n <= 1'b0;
+    end else begin
+      core_rst_n <= 1'b1;
+    end
+  end
+
+  for (genvar row = 0; row < CORE_ROWS; row++) begin : g_row
+    omr_core_readout u_readout (
+        .clk_i        (clk),
+        .rst_ni       (core_rst_n),
+        .core_row_i   (ROW_W'(row)),
+        .strobe_i     (core_strobe),
+        .trig_valid_i (core_trig_valid),
+        .trig_tag_i   (core_trig_tag),
+        .read_tag_o   (read_tag[row]),
+        .read_active_o(read_active[row]),
+        .tagged_i     (m_tagged[row]),
+        .readable_i   (m_readable[row]),
+        .hit_map_i    (m_hit_map[row]),
+        .tot_i        (m_tot[row]),
+        .read_o       (read[row]),
+        .match_i      (m_match[row]),
+        .match_tag_i  (m_match_tag[row]),
+        .token_valid_i(token_valid[row]),
+        .token_tag_i  (token_tag[row]),
+        .token_take_o (token_take[row]),
+        .hold_o       (hold[row]),
+        .own_valid_o  (own_valid[row]),
+        .own_word_o   (own_word[row]),
+        .own_ready_i  (own_ready[row]),
+        .seu_o        (core_seu[row])
+    );
+
+    omr_column_stage u_stage (
+        .clk_i        (clk),
+        .rst_ni       (core_rst_n),
+        .hold_i       (hold[row]),
+        .up_valid_i   (bus_valid[row]),
+        .up_word_i    (bus_word[row]),
+        .up_ready_o   (bus_ready[row]),
+        .token_valid_o(token_valid[row]),
+        .token_tag_o  (token_tag[row]),
+        .token_take_i (token_take[row]),
+        .own_valid_i  (own_valid[row]),
+        .own_word_i   (own_word[row]),
+        .own_ready_o  (own_ready[row]),
+        .down_valid_o (bus_valid[row+1]),
+        .down_word_o  (bus_word[row+1]),
+        .down_ready_i (bus_ready[row+1])
+    );
+  end
+
+  assign bus_ready[CORE_ROWS] = col_ready;
+
+  // CHECK BOOKKEEPING
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $display("FAIL at cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  // REGION MODEL
+  entry_t entry[CORE_ROWS][REGIONS][NUM_TAGS];
+  match_t scheduled[$];
+  int unsigned released = 0;
+
+  function automatic int find_tagged(int unsigned row, int unsigned region, int unsigned tag);
+    for (int slot = 0; slot < NUM_TAGS; slot++) begin
+      if (entry[row][region][slot].used && entry[row][region][slot].triggered &&
+          entry[row][region][slot].tag == tag) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Region outputs change only after a clock edge, like the region's own
+  // combinational read port driven from registers.
+  always @(negedge clk) begin
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        int slot;
+        slot = read_active[row] ? find_tagged(row, region, read_tag[row]) : -1;
+        m_tagged[row][region]   = slot >= 0;
+        m_readable[row][region] = 1'b0;
+        m_hit_map[row][region]  = '0;
+        m_tot[row][region]      = '0;
+        if (slot >= 0) begin
+          m_readable[row][region] = cycle >= entry[row][region][slot].ready_at;
+          m_hit_map[row][region]  = entry[row][region][slot].hit_map;
+          m_tot[row][region] = m_readable[row][region] ? entry[row][region][slot].tot_final :
+              entry[row][region][slot].tot_partial;
+        end
+      end
+    end
+  end
+
+  // Matches land within TOKEN_DELAY of the broadcast, and match_o follows one clock later.
+  always @(posedge clk) begin
+    m_match <= '0;
+    if (rst_n) begin
+      for (int index = scheduled.size() - 1; index >= 0; index--) begin
+        if (scheduled[index].at == cycle) begin
+          match_t match;
+          match = scheduled[index];
+          entry[match.row][match.region][match.slot].triggered = 1'b1;
+          m_match[match.row][match.region] <= 1'b1;
+          m_match_tag[match.row][match.region] <= TAG_W'(entry[match.row][match.region][match.slot].tag);
+          scheduled.delete(index);
+        end
+      end
+    end
+  end
+
+  // Releases and the stale-wait measurement. The target is taken before this
+  // edge's releases, as the readout saw it during the clock.
+  longint      wait_start[CORE_ROWS];
+  int          wait_region[CORE_ROWS];
+  bit          stale_seen[CORE_ROWS];
+  int unsigned stale_timed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && core_rst_n) begin
+      for (int row = 0; row < CORE_ROWS; row++) begin
+        int target;
+
+        target = -1;
+        if (read_active[row]) begin
+          for (int region = REGIONS - 1; region >= 0; region--) begin
+            if (find_tagged(row, region, read_tag[row]) >= 0) begin
+              target = region;
+            end
+          end
+        end
+        if (target != wait_region[row] || target < 0) begin
+          wait_region[row] = target;
+          wait_start[row]  = cycle;
+          stale_seen[row]  = 1'b0;
+        end
+        if (own_valid[row] && !own_word[row].token && own_word[row].stale && !stale_seen[row]) begin
+          longint waited;
+          waited = cycle - wait_start[row];
+          stale_seen[row] = 1'b1;
+          stale_timed++;
+          check(waited > (STALE_WAIT - 1) * PHASES && waited <= STALE_WAIT * PHASES, $sformatf(
+                "row %0d offered a stale record after %0d clocks of waiting", row, waited));
+        end
+
+        for (int region = 0; region < REGIONS; region++) begin
+          if (read[row][region]) begin
+            int slot;
+            slot = find_tagged(row, region, read_tag[row]);
+            check(read_active[row] && slot >= 0, $sformatf(
+                  "row %0d read region %0d without an entry tagged %0d", row, region, read_tag[row]));
+            if (slot >= 0) begin
+              entry[row][region][slot].used = 1'b0;
+              released++;
+            end
+            wait_region[row] = -2;
+          end
+        end
+      end
+    end
+  end
+
+  // EXPECTED COLUMN OUTPUT
+  col_word_t   expected[$];
+  int unsigned free_tags[$];
+  longint      broadcast_at[NUM_TAGS];
+  int unsigned in_flight = 0;
+  int unsigned absorbed[CORE_ROWS][$];  // tags in the order each core took them
+  int unsigned broadcast_order[$];
+
+  function automatic col_word_t record_word(int unsigned row, int unsigned region, entry_t item);
+    col_word_t word;
+    tot_t      codes;
+    word = '0;
+    codes = (item.kind == READY_NEVER) ? item.tot_partial : item.tot_final;
+    word.stale = item.kind == READY_NEVER;
+    word.tag = TAG_W'(item.tag);
+    word.core_row = ROW_W'(row);
+    word.region = REGION_W'(region);
+    word.hit_map = item.hit_map;
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      word.tot[pixel] = item.hit_map[pixel] ? codes[pixel] : '0;
+    end
+    return word;
+  endfunction
+
+  function automatic entry_t random_entry(int unsigned tag, ready_e kind, longint now);
+    entry_t item;
+    item.used = 1'b1;
+    item.triggered = 1'b0;
+    item.tag = tag;
+    item.kind = kind;
+    do begin
+      item.hit_map = PIXELS'($urandom);
+    end while (item.hit_map == '0);
+    for (int pixel = 0; pixel < PIXELS; pixel++) begin
+      item.tot_final[pixel] = item.hit_map[pixel] ? TOT_W'($urandom_range(1, 15)) : '0;
+      // Some pixels of a late or stuck entry are still counting and read as zero.
+      item.tot_partial[pixel] = (kind != READY_EARLY && $urandom_range(0, 1)) ? '0 :
+          item.tot_final[pixel];
+    end
+    case (kind)
+      READY_EARLY: item.ready_at = 0;
+      READY_LATE:  item.ready_at = now + PHASES * $urandom_range(1, 24);
+      default:     item.ready_at = NEVER;
+    endcase
+    return item;
+  endfunction
+
+  // One triggered crossing: entries for the listed regions, a tap pulse and the expected words.
+  task automatic broadcast(int unsigned tag, int unsigned density, int unsigned late_percent,
+                           int unsigned stuck_percent);
+    longint issue;
+    @(negedge clk);
+    issue = cycle + 1;  // the tap is driven now and reaches the regions one clock later
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        if ($urandom_range(0, 99) < density) begin
+          ready_e kind;
+          int     draw;
+          int     slot;
+          draw = $urandom_range(0, 99);
+          kind = (draw < stuck_percent) ? READY_NEVER :
+              (draw < stuck_percent + late_percent) ? READY_LATE : READY_EARLY;
+          slot = -1;
+          for (int index = 0; index < NUM_TAGS; index++) begin
+            if (!entry[row][region][index].used && slot < 0) begin
+              slot = index;
+            end
+          end
+          entry[row][region][slot] = random_entry(tag, kind, issue);
+          scheduled.push_back('{at: issue + $urandom_range(0, TOKEN_DELAY - 1), row: row,
+                                region: region, slot: slot});
+          expected.push_back(record_word(row, region, entry[row][region][slot]));
+        end
+      end
+    end
+    expected.push_back('{token: 1'b1, tag: TAG_W'(tag), default: '0});
+    broadcast_at[tag] = issue;
+    broadcast_order.push_back(tag);
+    in_flight++;
+    tap_trig_valid = 1'b1;
+    tap_trig_tag   = TAG_W'(tag);
+    @(negedge clk);
+    tap_trig_valid = 1'b0;
+  endtask
+
+  // A directed event: given regions of one core with given readiness.
+  task automatic broadcast_directed(int unsigned tag, int unsigned row,
+                                    int unsigned regions[$], ready_e kinds[$]);
+    longint issue;
+    @(negedge clk);
+    issue = cycle + 1;
+    foreach (regions[index]) begin
+      int slot;
+      slot = -1;
+      for (int candidate = 0; candidate < NUM_TAGS; candidate++) begin
+        if (!entry[row][regions[index]][candidate].used && slot < 0) begin
+          slot = candidate;
+        end
+      end
+      entry[row][regions[index]][slot] = random_entry(tag, kinds[index], issue);
+      if (kinds[index] == READY_LATE) begin
+        entry[row][regions[index]][slot].ready_at = issue + PHASES * 20;
+      end
+      scheduled.push_back('{at: issue + 2, row: row, region: regions[index], slot: slot});
+    end
+    // Expected order is by region, whatever order the list gave.
+    for (int region = 0; region < REGIONS; region++) begin
+      int slot;
+      slot = -1;
+      for (int candidate = 0; candidate < NUM_TAGS; candidate++) begin
+        if (entry[row][region][candidate].used && entry[row][region][candidate].tag == tag) begin
+          slot = candidate;
+        end
+      end
+      if (slot >= 0) begin
+        expected.push_back(record_word(row, region, entry[row][region][slot]));
+      end
+    end
+    expected.push_back('{token: 1'b1, tag: TAG_W'(tag), default: '0});
+    broadcast_at[tag] = issue;
+    broadcast_order.push_back(tag);
+    in_flight++;
+    tap_trig_valid = 1'b1;
+    tap_trig_tag   = TAG_W'(tag);
+    @(negedge clk);
+    tap_trig_valid = 1'b0;
+  endtask
+
+  // COLUMN OUTPUT MONITOR
+  col_word_t held_word;
+  bit        held = 1'b0;
+  int unsigned words_seen = 0;
+  int unsigned tokens_seen = 0;
+  int unsigned stale_seen_out = 0;
+  longint    last_record_at[CORE_ROWS];
+  bit        throughput_phase = 1'b0;
+  int unsigned back_to_back = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !core_rst_n) begin
+      held <= 1'b0;
+    end else begin
+      if (held) begin
+        check(bus_valid[CORE_ROWS] && bus_word[CORE_ROWS] == held_word,
+              "column output changed or dropped valid before it was taken");
+      end
+      held      <= bus_valid[CORE_ROWS] && !col_ready;
+      held_word <= bus_word[CORE_ROWS];
+      if (bus_valid[CORE_ROWS] && col_ready) begin
+        col_word_t word;
+        word = bus_word[CORE_ROWS];
+        words_seen++;
+        if (expected.size() == 0) begin
+          fail($sformatf("unexpected word %p", word));
+        end else begin
+          check(word == expected[0], $sformatf("column word %p, expected %p", word, expected[0]));
+          void'(expected.pop_front());
+        end
+        if (word.token) begin
+          tokens_seen++;
+          in_flight--;
+          free_tags.push_back(word.tag);
+        end else begin
+          stale_seen_out += word.stale;
+          if (throughput_phase && last_record_at[word.core_row] == cycle - 1) begin
+            back_to_back++;
+          end
+          last_record_at[word.core_row] = cycle;
+        end
+      end
+    end
+  end
+
+  // TOKEN TIMING AND SERVICE ORDER
+  int unsigned head_tokens = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && core_rst_n) begin
+      if (bus_valid[0]) begin
+        longint since;
+        since = cycle - broadcast_at[bus_word[0].tag];
+        check(since >= TOKEN_DELAY, $sformatf("token %0d offered %0d clocks after its broadcast",
+                                             bus_word[0].tag, since));
+        head_tokens += bus_ready[0];
+      end
+      for (int row = 0; row < CORE_ROWS; row++) begin
+        if (token_take[row]) begin
+          absorbed[row].push_back(token_tag[row]);
+        end
+      end
+    end
+  end
+
+  // UPSET INJECTION
+  // One copy of a core's token state or of the head pointers is flipped in
+  // mid-traffic. The voter must hide it and report one correction.
+  int unsigned upsets = 0;
+  int unsigned corrections = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && core_rst_n) begin
+      corrections += head_seu + $countones(core_seu);
+    end
+  end
+
+  // Bit positions in the token state of a core and in the head state
+  localparam int unsigned CORE_DONE = 0;
+  localparam int unsigned CORE_TAG = REGIONS;
+  localparam int unsigned CORE_HOLD = REGIONS + TAG_W;
+  localparam int unsigned HEAD_POINTER_W = $clog2(NUM_TAGS) + 1;
+  localparam int unsigned HEAD_LINE_BIT = 4;  // a bit of the delay line
+  localparam int unsigned HEAD_READ = TOKEN_DELAY - 1;
+  localparam int unsigned HEAD_MATURE = HEAD_READ + HEAD_POINTER_W;
+  localparam int unsigned HEAD_WRITE_LAP = HEAD_READ + 3 * HEAD_POINTER_W - 1;
+
+  task automatic upset_core(int unsigned row, int unsigned bit_index);
+    @(negedge clk);
+    case (row)
+      0: g_row[0].u_readout.u_state.u_copy_b.value_q[bit_index] =
+          !g_row[0].u_readout.u_state.u_copy_b.value_q[bit_index];
+      1: g_row[1].u_readout.u_state.u_copy_a.value_q[bit_index] =
+          !g_row[1].u_readout.u_state.u_copy_a.value_q[bit_index];
+      default: g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index] =
+          !g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index];
+    endcase
+    upsets++;
+  endtask
+
+  task automatic upset_head(int unsigned bit_index);
+    @(negedge clk);
+    u_head.u_state.u_copy_a.value_q[bit_index] = !u_head.u_state.u_copy_a.value_q[bit_index];
+    upsets++;
+  endtask
+
+  // STIMULUS
+  int unsigned ready_percent = 100;
+
+  always @(negedge clk) begin
+    col_ready = ($urandom_range(0, 99) < ready_percent);
+  end
+
+  task automatic wait_tag_and_crossing(output int unsigned tag);
+    while (free_tags.size() == 0) begin
+      @(negedge clk);
+    end
+    tag = free_tags.pop_front();
+  endtask
+
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while ((expected.size() != 0 || scheduled.size() != 0) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(expected.size() == 0, $sformatf("%0d words never left the column", expected.size()));
+  endtask
+
+  task automatic reset_model();
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        for (int slot = 0; slot < NUM_TAGS; slot++) begin
+          entry[row][region][slot].used = 1'b0;
+        end
+      end
+      absorbed[row].delete();
+      wait_region[row] = -2;
+      last_record_at[row] = -10;
+    end
+    scheduled.delete();
+    expected.delete();
+    broadcast_order.delete();
+    free_tags.delete();
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      free_tags.push_back(tag);
+    end
+    in_flight = 0;
+    released = 0;
+    words_seen = 0;
+    tokens_seen = 0;
+  endtask
+
+  task automatic check_service();
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      check(absorbed[row].size() == broadcast_order.size(), $sformatf(
+            "core %0d took %0d tokens for %0d broadcasts", row, absorbed[row].size(),
+            broadcast_order.size()));
+      foreach (absorbed[row][index]) begin
+        if (index < broadcast_order.size()) begin
+          check(absorbed[row][index] == broadcast_order[index], $sformatf(
+                "core %0d took token %0d as its %0dth, expected %0d", row, absorbed[row][index],
+                index, broadcast_order[index]));
+        end
+      end
+    end
+  endtask
+
+  task automatic random_traffic(int unsigned events, int unsigned density, int unsigned late,
+                                int unsigned stuck, int unsigned max_gap);
+    for (int unsigned event_index = 0; event_index < events; event_index++) begin
+      int unsigned tag;
+      wait_tag_and_crossing(tag);
+      broadcast(tag, density, late, stuck);
+      // At most one trigger per crossing: the pulse took two clocks of the eight.
+      repeat (PHASES - 2 + PHASES * $urandom_range(0, max_gap)) @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    int unsigned tag;
+    int unsigned stale_before;
+
+    reset_model();
+    repeat (RESET_CLOCKS + 2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // Tokens only, at the full trigger rate, with every tag in flight.
+    ready_percent = 100;
+    random_traffic(3 * NUM_TAGS, 0, 0, 0, 0);
+    drain(4000);
+
+    // Head queue filled to NUM_TAGS behind a stalled column.
+    ready_percent = 0;
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      wait_tag_and_crossing(tag);
+      broadcast(tag, 4, 0, 0);
+      repeat (PHASES - 2) @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+    ready_percent = 100;
+    drain(8000);
+
+    // Region order inside a core: a long ToT in region 2 and a short one in region 9.
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, 1, '{9, 2}, '{READY_EARLY, READY_LATE});
+    drain(4000);
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, CORE_ROWS - 1, '{15, 9, 2, 0}, '{READY_EARLY, READY_EARLY,
+                                                               READY_LATE, READY_EARLY});
+    drain(4000);
+
+    // Throughput: one core with every region readable, column never stalled.
+    throughput_phase = 1'b1;
+    back_to_back = 0;
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, 2, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
+                       '{READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
+                         READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
+                         READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
+                         READY_EARLY});
+    drain(4000);
+    check(back_to_back == REGIONS - 1, $sformatf(
+          "records of one core left on %0d consecutive clocks, expected %0d", back_to_back,
+          REGIONS - 1));
+    throughput_phase = 1'b0;
+
+    // Stale path: stuck entries in several cores.
+    stale_before = stale_seen_out;
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, 0, '{3, 4}, '{READY_NEVER, READY_EARLY});
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, CORE_ROWS - 1, '{0, 7}, '{READY_LATE, READY_NEVER});
+    drain(40000);
+    check(stale_seen_out == stale_before + 2, "stale records missing in the directed case");
+
+    // Random traffic with back-pressure and upsets.
+    ready_percent = 70;
+    fork
+      random_traffic(EVENTS / 2, 6, 15, 0, 2);
+      begin
+        repeat (2000) @(negedge clk);
+        upset_core(0, CORE_HOLD);
+        repeat (1000) @(negedge clk);
+        upset_head(HEAD_READ);
+        repeat (1000) @(negedge clk);
+        upset_core(1, CORE_TAG + 2);
+        repeat (1000) @(negedge clk);
+        upset_head(HEAD_MATURE + 1);
+        repeat (1000) @(negedge clk);
+        upset_core(2, CORE_DONE + 5);
+        repeat (1000) @(negedge clk);
+        upset_head(HEAD_WRITE_LAP);
+        repeat (1000) @(negedge clk);
+        upset_head(HEAD_LINE_BIT);
+      end
+    join
+    drain(40000);
+    check_service();
+
+    // Reset in mid-traffic, then traffic again from a clean start.
+    fork
+      random_traffic(20, 10, 10, 0, 1);
+    join_none
+    repeat (700) @(negedge clk);
+    disable fork;
+    rst_n = 1'b0;
+    tap_trig_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    reset_model();
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    ready_percent = 60;
+    random_traffic(EVENTS / 2, 8, 10, 1, 1);
+    drain(80000);
+    check_service();
+
+    check(corrections == upsets, $sformatf("%0d corrections reported for %0d upsets", corrections,
+                                           upsets));
+    check(released == words_seen - tokens_seen, $sformatf(
+          "%0d entries released for %0d records", released, words_seen - tokens_seen));
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        for (int slot = 0; slot < NUM_TAGS; slot++) begin
+          check(!entry[row][region][slot].used, $sformatf(
+                "entry left in core %0d region %0d", row, region));
+        end
+      end
+    end
+
+    $display("column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets",
+             words_seen, tokens_seen, stale_seen_out, stale_timed, upsets);
+    if (checks == 0 || stale_timed == 0 || tokens_seen == 0) begin
+      fail("nothing was checked");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish in %0d clocks", WATCHDOG);
+  end
+
+endmodule

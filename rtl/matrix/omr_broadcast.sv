@@ -1,0 +1,126 @@
+// Broadcast spine along the periphery edge, from the centre to the foot of every column.
+`include "omr_assert.svh"
+
+module omr_broadcast
+  import omr_pkg::*;
+#(
+    parameter int unsigned CORE_COLS = 56,
+    parameter int unsigned SPAN = 12,  // columns between edge registers
+    parameter int unsigned LATENCY = 3  // clocks from bcast_i to every column foot
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  bcast_t                 bcast_i,
+    output bcast_t [CORE_COLS-1:0] foot_o,   // filtered for its own column
+    output logic                   strobe_o  // bx_strobe as the regions see it
+);
+
+  localparam int unsigned LEFT_COLS = CORE_COLS / 2;
+  localparam int unsigned RIGHT_COLS = CORE_COLS - LEFT_COLS;
+  localparam int unsigned COL_HOPS = (RIGHT_COLS + SPAN - 1) / SPAN;
+  localparam int unsigned COLUMN_LSB = $clog2(CORE_SIZE);
+
+  `OMR_ASSERT_INIT(a_core_cols, CORE_COLS >= 2 && CORE_COLS <= MAX_CORE_COLS)
+  `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
+  `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < BCAST_LATENCY)
+
+  // EDGE STATIONS
+  // Side 0 runs left from the centre and side 1 right. Station h serves the
+  // columns h*SPAN to h*SPAN+SPAN-1 away from the centre on its side.
+  bcast_t [1:0][COL_HOPS-1:0] edge_q;
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    localparam int unsigned SIDE_COLS = (side == 0) ? LEFT_COLS : RIGHT_COLS;
+    localparam int unsigned SIDE_HOPS = (SIDE_COLS + SPAN - 1) / SPAN;
+
+    for (genvar hop = 0; hop < COL_HOPS; hop++) begin : g_hop
+      if (hop < SIDE_HOPS) begin : g_station
+        bcast_t edge_d;
+
+        if (hop == 0) begin : g_centre
+          assign edge_d = bcast_i;
+        end else begin : g_outer
+          assign edge_d = edge_q[side][hop-1];
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            edge_q[side][hop] <= '0;
+          end else begin
+            edge_q[side][hop] <= edge_d;
+          end
+        end
+      end else begin : g_none
+        assign edge_q[side][hop] = '0;
+      end
+    end
+  end
+
+  // COLUMN FEET
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_column
+    localparam int unsigned SIDE = (column < LEFT_COLS) ? 0 : 1;
+    localparam int unsigned DISTANCE = (SIDE == 0) ? LEFT_COLS - 1 - column : column - LEFT_COLS;
+    localparam int unsigned GROUP = DISTANCE / SPAN;
+    localparam int unsigned PAD = LATENCY - GROUP - 1;
+
+    // Requests for other columns are dropped here, and the column mask and
+    // column number are cleared so that the registers above them fall away.
+    bcast_t view;
+
+    always_comb begin
+      view = edge_q[SIDE][GROUP];
+      if (view.pixcfg.op == PIXCFG_WRITE && !view.pixcfg.column_mask[column]) begin
+        view.pixcfg.op = PIXCFG_NONE;
+      end
+      if (view.pixcfg.op == PIXCFG_READ &&
+          view.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] != COL_W'(column)) begin
+        view.pixcfg.op = PIXCFG_NONE;
+      end
+      view.pixcfg.column_mask = '0;
+      view.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] = '0;
+    end
+
+    if (PAD == 0) begin : g_direct
+      assign foot_o[column] = view;
+    end else begin : g_pad
+      bcast_t [PAD-1:0] pad_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pad_q <= '0;
+        end else begin
+          pad_q[0] <= view;
+          for (int stage = 1; stage < PAD; stage++) begin
+            pad_q[stage] <= pad_q[stage-1];
+          end
+        end
+      end
+
+      assign foot_o[column] = pad_q[PAD-1];
+    end
+  end
+
+  // STROBE AT THE REGIONS
+  logic [BCAST_LATENCY-1:0] strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strobe_q <= '0;
+    end else begin
+      strobe_q <= {strobe_q[BCAST_LATENCY-2:0], bcast_i.bx_strobe};
+    end
+  end
+
+  assign strobe_o = strobe_q[BCAST_LATENCY-1];
+
+  // ASSERTIONS
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_check
+    `OMR_ASSERT(a_foot_strobe, foot_o[column].bx_strobe == $past(bcast_i.bx_strobe, LATENCY), clk_i,
+                rst_ni)
+    `OMR_ASSERT(a_foot_trigger, foot_o[column].trig_valid == $past(bcast_i.trig_valid, LATENCY
+                ) && foot_o[column].trig_tag == $past(bcast_i.trig_tag, LATENCY), clk_i, rst_ni)
+  end
+
+  `OMR_ASSERT_KNOWN(a_strobe_known, strobe_o, clk_i, rst_ni)
+
+endmodule

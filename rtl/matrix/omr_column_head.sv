@@ -1,0 +1,139 @@
+// Column head: queues broadcast tags and injects their end tokens into core row 0.
+`include "omr_assert.svh"
+
+module omr_column_head
+  import omr_pkg::*;
+#(
+    parameter int unsigned NUM_TAGS = 32
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  trig_valid_i,   // spine tap, registered here
+    input  logic      [TAG_W-1:0] trig_tag_i,
+    output logic                  token_valid_o,
+    output col_word_t             token_word_o,
+    input  logic                  token_ready_i,
+    output logic                  seu_o
+);
+
+  localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
+  localparam int unsigned LINE = TOKEN_DELAY - 1;
+
+  `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 2 && NUM_TAGS <= MAX_TAGS)
+  `OMR_ASSERT_INIT(a_token_delay, TOKEN_DELAY >= 2)
+
+  // RESET DISTRIBUTION STAGE
+  logic rst_n;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_n <= 1'b0;
+    end else begin
+      rst_n <= 1'b1;
+    end
+  end
+
+  // BROADCAST REGISTER
+  logic             trig_valid_q;
+  logic [TAG_W-1:0] trig_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_valid_q <= 1'b0;
+      trig_tag_q   <= '0;
+    end else begin
+      trig_valid_q <= trig_valid_i;
+      trig_tag_q   <= trig_tag_i;
+    end
+  end
+
+  // QUEUE POINTERS
+  // A tag is written at once and matures after TOKEN_DELAY clocks, when the
+  // end of the delay line moves the mature pointer. Pointers and the delay
+  // line are triplicated, because a lost pulse would hold every later token.
+  typedef struct packed {
+    logic               lap;
+    logic [INDEX_W-1:0] index;
+  } pointer_t;
+
+  typedef struct packed {
+    pointer_t        write;
+    pointer_t        mature;
+    pointer_t        read;
+    logic [LINE-1:0] line;    // one bit per clock since the push
+  } head_state_t;
+
+  head_state_t state_q;
+  head_state_t state_d;
+
+  omr_tmr_reg #(
+      .WIDTH($bits(head_state_t))
+  ) u_state (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .en_i       (1'b1),
+      .d_i        (state_d),
+      .q_o        (state_q),
+      .corrected_o(seu_o)
+  );
+
+  function automatic pointer_t advance(pointer_t pointer);
+    pointer_t next;
+    next = pointer;
+    if (pointer.index == INDEX_W'(NUM_TAGS - 1)) begin
+      next.index = '0;
+      next.lap   = !pointer.lap;
+    end else begin
+      next.index = pointer.index + 1'b1;
+    end
+    return next;
+  endfunction
+
+  logic push;
+  logic pop;
+  logic full;
+
+  assign full = (state_q.write.index == state_q.read.index) &&
+      (state_q.write.lap != state_q.read.lap);
+  assign push = trig_valid_q;
+  assign token_valid_o = state_q.read != state_q.mature;
+  assign pop = token_valid_o && token_ready_i;
+
+  always_comb begin
+    state_d = state_q;
+    state_d.line = {state_q.line[LINE-2:0], push};
+    if (push) begin
+      state_d.write = advance(state_q.write);
+    end
+    if (state_q.line[LINE-1]) begin
+      state_d.mature = advance(state_q.mature);
+    end
+    if (pop) begin
+      state_d.read = advance(state_q.read);
+    end
+  end
+
+  // TAG STORAGE
+  logic [NUM_TAGS-1:0][TAG_W-1:0] tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      tag_q[state_q.write.index] <= trig_tag_q;
+    end
+  end
+
+  always_comb begin
+    token_word_o       = '0;
+    token_word_o.token = 1'b1;
+    token_word_o.tag   = tag_q[state_q.read.index];
+  end
+
+  // ASSERTIONS
+  `OMR_ASSERT(a_no_overflow, !(push && full), clk_i, rst_n)
+  `OMR_ASSERT(a_mature_behind_write, !state_q.line[LINE-1] || state_q.mature != state_q.write,
+              clk_i, rst_n)
+  `OMR_ASSERT(a_token_stable, token_valid_o && !token_ready_i |=> token_valid_o && $stable
+                              (token_word_o), clk_i, rst_n)
+  `OMR_ASSERT_KNOWN(a_token_valid_known, token_valid_o, clk_i, rst_n)
+
+endmodule
