@@ -1,0 +1,54 @@
+module tb_top_dr3 #(
+    parameter int unsigned CORE_ROWS = 8,
+    parameter int unsigned CORE_COLS = 8,
+    parameter int unsigned BUFFER_DEPTH = 8,
+    parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned MAX_LATENCY = 500
+);
+  import omr_pkg::*;
+  import omr_symbols_pkg::*;
+  import omr_tb_pkg::*;
+
+`include "omr_tb_harness.svh"
+
+  // A backlog of large events on one lane holds triggered entries in the
+  // matrix while hits with the same stamp arrive 512 crossings later.
+  initial begin
+    int first;
+    int probes[$];
+    bench_start();
+    wait_lock();
+    write_reg(REG_MARKER_PERIOD, 64);
+    write_reg(REG_LINK, 0);
+    write_reg(REG_LATENCY, MAX_LATENCY);
+    while (env.link.lane_mode != 0 && env.crossing < 3000) @(posedge bx_clk);
+    omr_log::check(env.link.lane_mode == 0, "lane mode one never reached the link");
+
+    first = env.crossing + 30;
+    for (int n = first; n < first + 20; n++) begin
+      for (int i = 0; i < 90; i++) void'(hit_at(int'(urand(PIXEL_ROWS)), int'(urand(PIXEL_COLS)), n, urand_between(1, 8)));
+      void'(trigger_at(n));
+    end
+    for (int i = 0; i < 8; i++) begin
+      int n = first + 22 + 3 * i;
+      int row = 2 * int'(urand(PIXEL_ROWS / 2));
+      int col = 2 * int'(urand(PIXEL_COLS / 2));
+      void'(hit_at(row, col, n, 4));
+      void'(hit_at(row + 1, col, n, 7));
+      void'(trigger_at(n));
+      void'(hit_at(row, col, n + 512, 5));
+      void'(hit_at(row + 1, col + 1, n + 512, 3));
+      void'(hit_at(row, col + 1, n + 511, 9));
+      void'(hit_at(row + 1, col, n + 513, 6));
+      if (i % 2 == 0) void'(trigger_at(n + 512));
+      if (i % 4 == 0) void'(trigger_at(n + 513));
+      probes.push_back(n);
+    end
+    wait_crossings(first + 560 - env.crossing);
+    drain(20000);
+    omr_log::check(env.model.event_latency_max > 520, $sformatf("output backlog reached only %0d crossings", env.model.event_latency_max));
+    read_counters();
+    drain();
+    finish_test(30);
+  end
+endmodule

@@ -1,0 +1,36 @@
+module tb_top_dr7 #(
+    parameter int unsigned CORE_ROWS = 8,
+    parameter int unsigned CORE_COLS = 8,
+    parameter int unsigned BUFFER_DEPTH = 8,
+    parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned MAX_LATENCY = 500
+);
+  import omr_pkg::*;
+  import omr_symbols_pkg::*;
+  import omr_tb_pkg::*;
+
+`include "omr_tb_harness.svh"
+
+  initial begin
+    int latencies[$] = '{120, 300, 16, 200, 499, 64, 40, 350};
+    bench_start();
+    wait_lock();
+    env.sensor.density = 0.00094;
+    env.sensor.random_on = 1;
+    env.trigger_rate = 1.0 / 20.0;
+    env.trigger_from = env.crossing;
+    env.random_triggers = 1;
+    wait_crossings(600);
+    foreach (latencies[i]) begin
+      env.source.push_write(REG_LATENCY, latencies[i]);
+      env.source.push_read(REG_LATENCY);
+      wait_crossings(latencies[i] + 150);
+    end
+    env.random_triggers = 0;
+    wait_crossings(400);
+    env.sensor.random_on = 0;
+    read_counters();
+    drain();
+    finish_test(150);
+  end
+endmodule

@@ -1,0 +1,3 @@
++incdir+${OMR_ROOT}/dv/top
+${OMR_ROOT}/dv/top/omr_tb_pkg.sv
+${OMR_ROOT}/dv/tests/top_main/tb_top_main.sv

@@ -1,0 +1,550 @@
+// ENVIRONMENT AND SCOREBOARD
+class omr_env;
+  int core_rows;
+  int core_cols;
+  int rows;
+  int cols;
+  int num_tags;
+  int buffer_depth;
+  int max_latency;
+  int chip_id;
+  omr_cmd_source source;
+  omr_cmd_model decoder;
+  omr_sensor sensor;
+  omr_link_rx link;
+  omr_model model;
+  omr_adc_model adc;
+  int crossing;
+  int global_crossing;
+  int resets;
+  int preamble;
+  pixel_change_t changes[$];
+
+  // STIMULUS CONTROL
+  bit random_triggers;
+  real trigger_rate;
+  int trigger_from;
+  int trigger_until;
+  int trigger_failures;
+  int trigger_limit;
+  int injection_tot;
+  int command_slack;
+  bit allow_stale;
+  bit allow_coalesced;
+  bit trigger_injections;
+
+  // CHECK STATE
+  int hit_or_expect[int];
+  history_t link_hist[$];
+  history_t marker_hist[$];
+  int last_marker_slot;
+  int last_marker_crossing;
+  int markers_seen;
+  int status_seen;
+  int status_since;
+  int readbacks_seen;
+  int previous_bcid;
+  bit previous_coalesced;
+  int previous_d;
+  int previous_l1id;
+  int first_l1id;
+  bit ecr_pending;
+  int adc_history[ADC_CHANNELS][$];
+  int adc_next;
+  int adc_last_start;
+  int adc_last_done;
+  int adc_config_crossing;
+  int adc_starts;
+  int adc_grid;
+  int cal_checks;
+  int hit_or_checks;
+
+  function new(int core_rows_in, int core_cols_in, int depth, int tags, int latency_limit, int chip, int skew_seed);
+    core_rows = core_rows_in;
+    core_cols = core_cols_in;
+    rows = 8 * core_rows;
+    cols = 8 * core_cols;
+    num_tags = tags;
+    buffer_depth = depth;
+    max_latency = latency_limit;
+    chip_id = chip;
+    source = new();
+    decoder = new(chip);
+    sensor = new(rows, cols);
+    link = new(chip, skew_seed);
+    model = new(core_rows, core_cols, depth, tags, latency_limit, chip);
+    adc = new();
+    crossing = -1;
+    global_crossing = -1;
+    preamble = 6;
+    trigger_rate = 1.0 / 40.0;
+    trigger_until = 1 << 30;
+    trigger_limit = 1 << 30;
+    injection_tot = 6;
+  endfunction
+
+  // RESET
+  function void reset_asserted();
+    crossing = -1;
+    resets++;
+    source.restart(preamble);
+    decoder.restart();
+    model.restart();
+    link.restart();
+    adc.restart();
+    hit_or_expect.delete();
+    link_hist.delete();
+    marker_hist.delete();
+    link_hist.push_back('{-1000, 2});
+    marker_hist.push_back('{-1000, 1024});
+    last_marker_slot = -1;
+    status_since = 0;
+    previous_coalesced = 0;
+    ecr_pending = 0;
+    first_l1id = 0;
+    adc_next = 0;
+    adc_last_start = -1;
+    adc_last_done = -100;
+    adc_grid = -1;
+    adc_config_crossing = 0;
+  endfunction
+
+  // PER CROSSING
+  function bit [3:0] begin_crossing();
+    bit [3:0] nibble;
+    crossing++;
+    global_crossing++;
+    model.begin_crossing(crossing);
+    decoder.lock_syncs = int'(model.regs[REG_CMD_LOCK][3:0]);
+    decoder.unlock_invalids = int'(model.regs[REG_CMD_LOCK][7:4]);
+    nibble = source.next_nibble();
+    decoder.step(crossing, nibble);
+    dispatch();
+    return nibble;
+  endfunction
+
+  function void dispatch();
+    foreach (decoder.decided[i]) begin
+      dec_cmd_t command = decoder.decided[i];
+      case (command.kind)
+        DEC_TRIGGER: model.trigger(command.c, command.d, command.pattern, command.tag);
+        DEC_ECR: model.ecr(command.d);
+        DEC_BCR: model.bcr(command.d);
+        DEC_CAL: begin
+          int injection = model.calibrate(command.d);
+          if (trigger_injections)
+            omr_log::check(source.schedule_trigger(injection + 1, model.latency_now()), "no slot for the trigger of an injection");
+        end
+        DEC_WRITE: begin
+          model.write(command.addr, command.data, command.d);
+          if (command.addr == REG_LINK) model.record_history(link_hist, command.d, int'(model.regs[REG_LINK]));
+          if (command.addr == REG_MARKER_PERIOD) model.record_history(marker_hist, command.d, int'(model.regs[REG_MARKER_PERIOD]));
+          if (command.addr == REG_STATUS_PERIOD) status_since = command.d;
+          if (command.addr == REG_ADC_ENABLE || command.addr == REG_ADC_INTERVAL) begin
+            adc_config_crossing = command.d;
+            adc_last_start = -1;
+            adc_grid = -1;
+          end
+        end
+        DEC_READ: begin
+          model.read(command.addr, command.d);
+          refine_read(model.reads[$]);
+        end
+      endcase
+    end
+    decoder.decided.delete();
+  endfunction
+
+  function void refine_read(omr_read_exp item);
+    int value;
+    case (item.addr)
+      REG_CMD_INVALID: value = decoder.cmd_invalid;
+      REG_CMD_PROTOCOL: value = decoder.cmd_protocol;
+      REG_TRIG_LOST: value = decoder.trig_lost;
+      default: value = -1;
+    endcase
+    if (value >= 0) begin
+      item.kind = 1;
+      item.low = value - command_slack;
+      item.high = value + command_slack;
+    end
+    if (item.addr >= REG_ADC_RESULT_0 && item.addr < REG_ADC_RESULT_0 + ADC_CHANNELS) item.kind = 4;
+  endfunction
+
+  function void sensor_step(ref pixel_change_t applied[$]);
+    sensor.step(global_crossing, applied);
+    if (crossing == 0) model.sample_after_reset(sensor);
+    else foreach (applied[i]) model.pixel_change(crossing, applied[i].row, applied[i].col, applied[i].level);
+    expect_hit_or();
+    if (random_triggers && crossing >= trigger_from && crossing <= trigger_until && source.triggers_scheduled < trigger_limit
+        && urand_real() < trigger_rate)
+      if (!source.schedule_trigger(crossing, model.latency_now())) trigger_failures++;
+  endfunction
+
+  function void expect_hit_or();
+    bit [3:0] value = '0;
+    if (crossing < 2) hit_or_expect[crossing] = 0;
+    if (crossing <= model.pixcfg_until) begin
+      hit_or_expect[crossing+2] = -1;
+      return;
+    end
+    if (model.any_hit_or) begin
+      pix_row_t even_cols;
+      for (int c = 0; c < MAX_PIX_COLS; c += 2) even_cols[c] = 1;
+      for (int r = 0; r < rows; r++) begin
+        pix_row_t active = sensor.level[r] & model.hit_or_mask[r];
+        if (active == '0) continue;
+        if ((active & even_cols) != '0) value[2*(r%2)] = 1;
+        if ((active & ~even_cols) != '0) value[2*(r%2)+1] = 1;
+      end
+    end
+    hit_or_expect[crossing+2] = value;
+  endfunction
+
+  function void take_link(bit [LANES-1:0][31:0] words);
+    link.push_words(crossing, words);
+    while (link.events.size() > 0) check_event(link.events.pop_front());
+    while (link.readbacks.size() > 0) check_readback(link.readbacks.pop_front());
+    while (link.statuses.size() > 0) check_status(link.statuses.pop_front());
+    while (link.markers.size() > 0) check_marker(link.markers.pop_front());
+    run_deferred(0);
+  endfunction
+
+  // EVENTS
+  function void check_event(omr_rx_event event_in);
+    omr_exp_event item;
+    omr_exp_event previous;
+    string name;
+    int entries_high;
+    bit ecr_between = 0;
+    model.events_checked++;
+    if (model.expected.size() == 0) begin
+      omr_log::error($sformatf("event: L1ID %0d BCID %0d received but no trigger was executed", event_in.l1id, event_in.bcid));
+      return;
+    end
+    item = model.expected.pop_front();
+    previous = (model.done.size() > 0) ? model.done[$] : null;
+    name = $sformatf("event L1ID %0d (crossing %0d, decided %0d)", event_in.l1id, item.n, item.d);
+    item.received = 1;
+    item.empty = event_in.empty;
+    item.coalesced = event_in.coalesced;
+    item.records = event_in.count;
+    item.trailer_crossing = event_in.trailer_crossing;
+    item.truncated = event_in.truncated;
+    item.duplicate = event_in.duplicate;
+    item.timeout = event_in.timeout;
+    omr_log::check(event_in.chip == chip_id && event_in.trailer_chip == chip_id, $sformatf("%s: chip ID %0d/%0d", name, event_in.chip, event_in.trailer_chip));
+    omr_log::check(event_in.trailer_l1id == event_in.l1id, $sformatf("%s: trailer L1ID %0d", name, event_in.trailer_l1id));
+    omr_log::check(event_in.decode_ok, $sformatf("%s: record decoding: %s", name, event_in.decode_error));
+    entries_high = check_tags(item, name);
+
+    // L1ID: consecutive, zero after an ECR. While the event-order FIFO is
+    // full the ECR waits with the closure of the open run.
+    foreach (model.ecr_only[i]) if ((previous == null || model.ecr_only[i] > previous.d) && model.ecr_only[i] < item.d) ecr_between = 1;
+    if (previous == null) omr_log::check(event_in.l1id == (ecr_between ? 0 : first_l1id), $sformatf("%s: first L1ID", name));
+    else if (ecr_between || ecr_pending) begin
+      if (event_in.l1id == 0) ecr_pending = 0;
+      else if (event_in.l1id == ((previous_l1id + 1) & 16'hFFFF) && event_in.coalesced && previous.coalesced &&
+               event_in.bcid == previous_bcid && entries_high >= EVENT_FIFO_DEPTH) ecr_pending = 1;
+      else omr_log::error($sformatf("%s: L1ID after an ECR, previous %0d", name, previous_l1id));
+    end else
+      omr_log::check(event_in.l1id == ((previous_l1id + 1) & 16'hFFFF), $sformatf("%s: previous L1ID was %0d", name, previous_l1id));
+    previous_l1id = event_in.l1id;
+    item.l1id = event_in.l1id;
+
+    if (event_in.coalesced) check_run(item, previous, event_in, entries_high, name);
+    else begin
+      omr_log::check(event_in.bcid == item.bcid, $sformatf("%s: BCID %0d, expected %0d", name, event_in.bcid, item.bcid));
+      omr_log::check(event_in.trigger_tag == item.tag, $sformatf("%s: trigger tag %0d, expected %0d", name, event_in.trigger_tag, item.tag));
+      omr_log::check(event_in.position == item.k, $sformatf("%s: position %0d, expected %0d", name, event_in.position, item.k));
+    end
+    previous_coalesced = event_in.coalesced;
+    previous_bcid = event_in.bcid;
+    previous_d = item.d;
+    omr_log::check(!event_in.tag_error, $sformatf("%s: tag error flag", name));
+    omr_log::check(!event_in.timeout, $sformatf("%s: timeout flag", name));
+    omr_log::check(!event_in.duplicate, $sformatf("%s: duplicate flag", name));
+    omr_log::check(allow_stale || !event_in.stale, $sformatf("%s: stale flag", name));
+    if (event_in.empty) begin
+      model.empty_events++;
+      if (event_in.coalesced) model.coalesced_events++;
+      omr_log::check(event_in.count == 0 && event_in.data.size() == 0, $sformatf("%s: empty event carries %0d records", name, event_in.count));
+    end else begin
+      check_hits(item, event_in, name);
+      model.mark_triggered(item);
+    end
+    model.event_latency_max = max_int(model.event_latency_max, event_in.trailer_crossing - item.d);
+    model.done.push_back(item);
+  endfunction
+
+  // A tag is held from the issue slot of its crossing until its event closes.
+  // The close lies between the drain of its records and its trailer on the
+  // lane. Descriptors leave the event-order FIFO no later than their close.
+  function int check_tags(omr_exp_event item, string name);
+    int open_low = 0;
+    int open_high = 0;
+    int entries_high = 0;
+    int entries_low = 0;
+    int previous_close = model.last_tagged_close_lb;
+    for (int i = model.done.size() - 1; i >= 0; i--) begin
+      omr_exp_event other = model.done[i];
+      bit run_member = other.coalesced && i > 0 && model.done[i-1].coalesced;
+      if (other.close_ub <= item.issue_lb && other.close_lb <= item.issue_ub && other.pop_lb <= item.issue_ub) break;
+      if (other.close_ub > item.issue_lb) begin
+        if (!run_member) entries_high++;
+        if (!other.empty) open_high++;
+      end
+      if (other.pop_lb > item.issue_ub && !run_member) entries_low++;
+      if (!other.empty && other.close_lb > item.issue_ub) open_low++;
+    end
+    if (item.coalesced) begin
+      omr_log::check(item.empty, $sformatf("%s: coalesced without the empty flag", name));
+      omr_log::check(allow_coalesced || entries_high >= EVENT_FIFO_DEPTH - 8,
+                     $sformatf("%s: coalesced although at most %0d descriptors can be waiting", name, entries_high));
+    end else begin
+      omr_log::check(entries_low < EVENT_FIFO_DEPTH - 8, $sformatf("%s: not coalesced although %0d descriptors are waiting", name, entries_low));
+      if (item.empty)
+        omr_log::check(open_high >= num_tags, $sformatf("%s: flagged empty although at most %0d tags can be in use", name, open_high));
+      else omr_log::check(open_low < num_tags, $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
+    end
+    item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
+    item.pop_lb = previous_close;
+    if (item.empty) item.close_lb = max_int(item.issue_lb, previous_close);
+    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close) + item.records / 2;
+    model.last_tagged_close_lb = item.close_lb;
+    return entries_high;
+  endfunction
+
+  // Events of one run share the BCID of the first. ECR and BCR end a run,
+  // unless the FIFO is full and the closure has to wait.
+  function void check_run(omr_exp_event item, omr_exp_event previous, omr_rx_event event_in, int entries_high, string name);
+    bit separator = 0;
+    foreach (model.ecr_decisions[i]) if (model.ecr_decisions[i] > previous_d && model.ecr_decisions[i] < item.d) separator = 1;
+    if (previous_coalesced && event_in.bcid == previous_bcid && (!separator || entries_high >= EVENT_FIFO_DEPTH)) return;
+    omr_log::check(event_in.bcid == item.bcid, $sformatf("%s: coalesced run starts with BCID %0d, expected %0d", name, event_in.bcid, item.bcid));
+  endfunction
+
+  function void check_hits(omr_exp_event item, omr_rx_event event_in, string name);
+    exp_hit_t hits[int];
+    int limit = int'(model.regs[REG_EVENT_LIMIT][11:0]);
+    int previous_key = -1;
+    bit lenient = event_in.truncated || event_in.stale;
+    if (item.latency_fuzzy) return;
+    model.collect(item, hits);
+    if (event_in.truncated) omr_log::check(limit != 0 && event_in.count == limit, $sformatf("%s: truncated with %0d records, limit %0d", name, event_in.count, limit));
+    else if (limit != 0) omr_log::check(event_in.count <= limit, $sformatf("%s: %0d records over the limit %0d", name, event_in.count, limit));
+    foreach (event_in.records[i]) begin
+      rx_record_t record = event_in.records[i];
+      int key = (record.column << 16) | (record.core_row << 8) | record.region;
+      model.records_seen++;
+      omr_log::check(key > previous_key, $sformatf("%s: record %0d (column %0d, core row %0d, region %0d) out of order", name, i,
+                                                     record.column, record.core_row, record.region));
+      previous_key = key;
+      if (record.column >= core_cols || record.core_row >= core_rows || record.hit_map == 0) begin
+        omr_log::error($sformatf("%s: record %0d names column %0d, core row %0d, hit map %b", name, i, record.column, record.core_row, record.hit_map));
+        continue;
+      end
+      for (int p = 0; p < 4; p++) begin
+        int row;
+        int col;
+        int index;
+        int code;
+        if (!record.hit_map[p]) continue;
+        row = record_row(record.core_row, record.region, p);
+        col = record_col(record.column, record.region, p);
+        index = row * cols + col;
+        if (!hits.exists(index)) begin
+          omr_log::error($sformatf("%s: unexpected hit at row %0d column %0d ToT %0d:%s", name, row, col, record.tot[p], model.explain_pixel(row, col)));
+          continue;
+        end
+        code = hits[index].hit.code(model.now);
+        hits[index].hit.seen++;
+        omr_log::check(hits[index].hit.seen == 1, $sformatf("%s: hit at row %0d column %0d appears again", name, row, col));
+        if (!hits[index].must) model.hits_may_seen++;
+        if (!hits[index].hit.fuzzy && !event_in.stale)
+          omr_log::check(code == int'(record.tot[p]), $sformatf("%s: hit at row %0d column %0d has ToT %0d, expected %0d", name, row, col, record.tot[p], code));
+        hits[index].must = 0;
+        hits[index].hit = null;
+      end
+    end
+    foreach (hits[index]) begin
+      if (hits[index].hit == null) begin
+        model.hits_checked++;
+        continue;
+      end
+      if (hits[index].must && !lenient)
+        omr_log::error($sformatf("%s: missing hit at row %0d column %0d ToT %0d (edge in %0d)", name, hits[index].hit.row,
+                                 hits[index].hit.col, hits[index].hit.code(model.now), hits[index].hit.m));
+    end
+  endfunction
+
+  // READBACK, STATUS, MARKERS
+  function void check_readback(rx_readback_t readback);
+    omr_read_exp item;
+    readbacks_seen++;
+    omr_log::check(readback.chip == chip_id, $sformatf("readback: chip ID %0d", readback.chip));
+    if (model.reads.size() == 0) begin
+      omr_log::error($sformatf("readback: address %h data %h without a read", readback.addr, readback.data));
+      return;
+    end
+    item = model.reads.pop_front();
+    if (readback.addr != item.addr) begin
+      omr_log::error($sformatf("readback: address %h, expected %h", readback.addr, item.addr));
+      return;
+    end
+    judge_read(item, readback.data);
+  endfunction
+
+  function void judge_read(omr_read_exp item, int data);
+    string name = $sformatf("readback of %h decided in %0d", item.addr, item.d);
+    case (item.kind)
+      0: omr_log::check(data == item.value, $sformatf("%s: %h, expected %h", name, data, item.value));
+      1: omr_log::check(data >= item.low && data <= item.high, $sformatf("%s: %0d, expected %0d to %0d", name, data, item.low, item.high));
+      4: begin
+        int ch = item.addr - REG_ADC_RESULT_0;
+        bit found = (data == 0 && adc.conversions[ch] < 2);
+        foreach (adc_history[ch][i]) if (adc_history[ch][i] == data) found = 1;
+        omr_log::check(found, $sformatf("%s: %h is not a recent conversion of channel %0d", name, data, ch));
+      end
+      2: begin
+        bit found = 0;
+        foreach (item.values[i]) if (item.values[i] == data) found = 1;
+        omr_log::check(found, $sformatf("%s: %h is none of the values held around the read", name, data));
+      end
+      default: begin
+        item.value = data;
+        model.deferred.push_back(item);
+      end
+    endcase
+  endfunction
+
+  // Counters fed by events are judged once every event decided before the read is in.
+  function void run_deferred(bit final_pass);
+    while (model.deferred.size() > 0) begin
+      omr_read_exp item = model.deferred[0];
+      int low = 0;
+      int high = 0;
+      string name;
+      if (!final_pass && model.expected.size() > 0 && model.expected[0].d <= item.d + 6) return;
+      void'(model.deferred.pop_front());
+      name = $sformatf("readback of %h decided in %0d", item.addr, item.d);
+      case (item.addr)
+        REG_EMPTY_EVENTS, REG_TRUNCATED, REG_DUPLICATES, REG_WATCHDOG_EVENTS: begin
+          foreach (model.done[i]) begin
+            omr_exp_event other = model.done[i];
+            bit flag = (item.addr == REG_EMPTY_EVENTS) ? other.empty : (item.addr == REG_TRUNCATED) ? other.truncated :
+                       (item.addr == REG_DUPLICATES) ? other.duplicate : other.timeout;
+            if (!flag) continue;
+            if (other.issue_ub < 8 * item.d && !(item.addr == REG_EMPTY_EVENTS && other.coalesced)) low++;
+            if (other.issue_lb <= 8 * (item.d + 6)) high++;
+          end
+          if (item.addr == REG_DUPLICATES && high > 0) high = 65535;
+          high = min_int(high, 65535);
+          low  = min_int(low, 65535);
+        end
+        REG_LOSS_LO, REG_LOSS_HI: begin
+          int unused;
+          model.loss_bounds(item.d - 3, low, unused);
+          model.loss_bounds(item.d + 6, unused, high);
+          if (item.addr == REG_LOSS_HI) begin
+            low  = low >> 16;
+            high = high >> 16;
+          end else if (high > 65535) begin
+            low  = 0;
+            high = 65535;
+          end
+        end
+        default: begin
+          omr_log::error($sformatf("%s: no expectation for this address", name));
+          continue;
+        end
+      endcase
+      omr_log::check(item.value >= low && item.value <= high, $sformatf("%s: %0d, expected %0d to %0d", name, item.value, low, high));
+    end
+  endfunction
+
+  function void check_status(rx_status_t status);
+    bit bcid_ok = 0;
+    bit l1id_ok = 0;
+    status_seen++;
+    omr_log::check(status.chip == chip_id, $sformatf("status: chip ID %0d", status.chip));
+    omr_log::check(status.locked == decoder.locked, $sformatf("status in crossing %0d: command lock %0d", status.crossing, status.locked));
+    for (int x = status.crossing; x >= max_int(0, status.crossing - 1200); x--) if (model.bcid_at(x) == status.bcid) bcid_ok = 1;
+    omr_log::check(bcid_ok, $sformatf("status in crossing %0d: BCID %0d not held recently", status.crossing, status.bcid));
+    foreach (model.l1id_hist[i]) if (model.l1id_hist[i].value == status.l1id && model.l1id_hist[i].crossing >= status.crossing - 1300) l1id_ok = 1;
+    if (model.l1id_at(status.crossing - 1300) == status.l1id) l1id_ok = 1;
+    omr_log::check(l1id_ok, $sformatf("status in crossing %0d: next L1ID %0d not held recently", status.crossing, status.l1id));
+  endfunction
+
+  function void check_marker(rx_marker_t marker);
+    int period = model.history_at(marker_hist, marker.crossing - 4);
+    int mode_before = model.history_at(link_hist, marker.crossing - 12);
+    int mode_after = model.history_at(link_hist, marker.crossing - 1);
+    markers_seen++;
+    omr_log::check(marker.reset_slot >= 0, $sformatf("marker in crossing %0d: block boundary not at 66k bits after crossing 0", marker.crossing));
+    if (marker_hist.size() == 1 && marker.reset_slot >= 0)
+      omr_log::check(marker.reset_slot % 1024 == 0 && marker.count == ((marker.reset_slot / 1024) & 16'hFFFF),
+                     $sformatf("marker in slot %0d after reset has count %0d", marker.reset_slot, marker.count));
+    omr_log::check(marker.mode == mode_before || marker.mode == mode_after, $sformatf("marker in crossing %0d: lane mode %0d, register holds %0d", marker.crossing, marker.mode, mode_after));
+    if (last_marker_slot >= 0 && model.history_at(marker_hist, last_marker_crossing - 40) == period)
+      omr_log::check(marker.slot - last_marker_slot == max_int(period, 16),
+                     $sformatf("marker in crossing %0d: %0d slots after the previous one, period %0d", marker.crossing, marker.slot - last_marker_slot, period));
+    last_marker_slot = marker.slot;
+    last_marker_crossing = marker.crossing;
+  endfunction
+
+  // ADC SEQUENCER
+  function void adc_started(int ch, int clock, int phase);
+    int enable = int'(model.regs[REG_ADC_ENABLE][7:0]);
+    int interval = int'(model.regs[REG_ADC_INTERVAL]);
+    int expected_ch = -1;
+    adc_starts++;
+    omr_log::check(enable[ch] && interval != 0 || crossing < adc_config_crossing + 6, $sformatf("adc: start on channel %0d, enable %b interval %0d", ch, enable, interval));
+    for (int i = 0; i < ADC_CHANNELS && expected_ch < 0; i++) if (enable[(adc_next+i)%ADC_CHANNELS]) expected_ch = (adc_next + i) % ADC_CHANNELS;
+    // Due starts lie on a grid of the interval, a start that waited follows
+    // the result, and dues met while waiting are merged.
+    if (phase == 1 && !(clock - adc_last_done >= 1 && clock - adc_last_done <= 2)) begin
+      if (crossing >= adc_config_crossing + 6 && adc_grid >= 0 && interval > 0)
+        omr_log::check((clock - adc_grid) % (8 * interval) == 0,
+                       $sformatf("adc: start %0d clocks after the last due start, interval %0d crossings", clock - adc_grid, interval));
+      adc_grid = clock;
+    end
+    if (crossing >= adc_config_crossing + 6 && adc_last_start >= 0)
+      omr_log::check(ch == expected_ch, $sformatf("adc: start on channel %0d, expected %0d", ch, expected_ch));
+    // a due start comes in phase 1, a start that waited on the clock after the result
+    omr_log::check(phase == 1 || (clock - adc_last_done >= 1 && clock - adc_last_done <= 2),
+                   $sformatf("adc: start in phase %0d, %0d clocks after the last result", phase, clock - adc_last_done));
+    adc_next = (ch + 1) % ADC_CHANNELS;
+    adc_last_start = clock;
+    adc.start(ch, clock);
+  endfunction
+
+  function void adc_returned(int ch, int data, int clock);
+    adc_last_done = clock;
+    adc_history[ch].push_back(data);
+    if (adc_history[ch].size() > 6) void'(adc_history[ch].pop_front());
+  endfunction
+
+  // END OF TEST
+  function bit idle();
+    return model.expected.size() == 0 && model.reads.size() == 0 && source.idle();
+  endfunction
+
+  function void final_checks();
+    run_deferred(1);
+    foreach (model.expected[i])
+      omr_log::error($sformatf("event L1ID %0d (crossing %0d, decided %0d) never arrived", model.expected[i].l1id, model.expected[i].n, model.expected[i].d));
+    foreach (model.reads[i]) omr_log::error($sformatf("readback of %h decided in %0d never arrived", model.reads[i].addr, model.reads[i].d));
+    omr_log::check(link.data_blocks + link.control_blocks > 0 || model.events_checked == 0, "link: nothing decoded");
+  endfunction
+
+  function void summary();
+    $display("summary: %0d crossings, %0d resets, %0d events (%0d empty, %0d coalesced), %0d records, %0d hits checked, %0d optional hits seen",
+             global_crossing + 1, resets, model.events_checked, model.empty_events, model.coalesced_events, model.records_seen,
+             model.hits_checked, model.hits_may_seen);
+    $display("summary: %0d hits in triggered crossings, %0d of them lost, losses %0d certain %0d possible, longest trigger to trailer %0d crossings",
+             model.hits_in_triggered, model.hits_lost_in_triggered, model.lost_certain, model.lost_maybe, model.event_latency_max);
+    $display("summary: %0d readbacks, %0d status blocks, %0d markers, %0d sensor clusters, %0d trigger frames, %0d frames dropped by the decoder model",
+             readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
+  endfunction
+endclass

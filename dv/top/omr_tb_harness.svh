@@ -1,0 +1,273 @@
+  // Included in the body of every top-level testbench, after CORE_ROWS,
+  // CORE_COLS, BUFFER_DEPTH, NUM_TAGS and MAX_LATENCY are declared.
+  localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
+  localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
+  localparam int CHIP_ID = 5;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic [CHIP_ID_W-1:0] chip_id;
+  logic [3:0] cmd_nibble;
+  logic [PIXEL_ROWS-1:0][PIXEL_COLS-1:0] discriminator;
+  logic bx_clk;
+  logic [LANES-1:0][LANE_WORD_W-1:0] lane_word;
+  pixel_analog_t [PIXEL_ROWS-1:0][PIXEL_COLS-1:0] pixel_analog;
+  logic cal_inject;
+  logic [CAL_FINE_W-1:0] cal_fine_delay;
+  logic [HIT_OR_GROUPS-1:0] hit_or;
+  logic [2:0] adc_select;
+  logic adc_start;
+  logic adc_valid;
+  logic [ADC_W-1:0] adc_data;
+
+  omr_top #(
+      .CORE_ROWS   (CORE_ROWS),
+      .CORE_COLS   (CORE_COLS),
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .NUM_TAGS    (NUM_TAGS),
+      .MAX_LATENCY (MAX_LATENCY)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .chip_id_i       (chip_id),
+      .cmd_nibble_i    (cmd_nibble),
+      .discriminator_i (discriminator),
+      .bx_clk_o        (bx_clk),
+      .lane_word_o     (lane_word),
+      .pixel_analog_o  (pixel_analog),
+      .cal_inject_o    (cal_inject),
+      .cal_fine_delay_o(cal_fine_delay),
+      .hit_or_o        (hit_or),
+      .adc_select_o    (adc_select),
+      .adc_start_o     (adc_start),
+      .adc_valid_i     (adc_valid),
+      .adc_data_i      (adc_data)
+  );
+
+  // BENCH STATE
+  omr_env env;
+  int clocks;
+  int max_clocks;
+  int phase;
+  bit bx_previous;
+  bit adc_start_previous;
+  int reset_low_clocks;
+  bit reset_low_seen;
+  bit awaiting_crossing;
+  logic [LANES-1:0][LANE_WORD_W-1:0] lane_word_held;
+  pixel_change_t applied[$];
+
+  // Power-on reset falls before the first clock edge, so it asserts asynchronously.
+  initial begin
+    clk = 0;
+    rst_n = 1;
+    #1 rst_n = 0;
+  end
+
+  initial begin
+    chip_id = CHIP_ID_W'(CHIP_ID);
+    cmd_nibble = '0;
+    for (int r = 0; r < PIXEL_ROWS; r++) discriminator[r] = '0;
+    adc_valid = 0;
+    adc_data = '0;
+    clocks = 0;
+    phase = 0;
+    bx_previous = 0;
+    adc_start_previous = 0;
+    reset_low_clocks = 0;
+    reset_low_seen = 0;
+    awaiting_crossing = 1;
+    if (!$value$plusargs("max_clocks=%d", max_clocks)) max_clocks = 2_000_000;
+  end
+
+  always #1.5625 clk = ~clk;
+
+  always @(negedge clk) begin
+    clocks++;
+    if (clocks > max_clocks) $fatal(1, "watchdog: no end after %0d clocks", clocks);
+    if (env != null) bench_clock();
+  end
+
+  function automatic void bench_clock();
+    bit [ADC_W-1:0] conversion;
+    int channel;
+    if (rst_n && !reset_low_seen) return;
+    if (!rst_n) begin
+      reset_low_seen = 1;
+      reset_low_clocks++;
+      awaiting_crossing = 1;
+      if (reset_low_clocks > 2) check_reset_outputs();
+    end else reset_low_clocks = 0;
+    if (awaiting_crossing && rst_n && !bx_clk && reset_low_seen)
+      omr_log::check(lane_word == '0 && !cal_inject && hit_or == '0 && !adc_start, "reset: outputs not zero before crossing 0");
+    if (rst_n && bx_clk && !bx_previous) begin
+      if (!awaiting_crossing) omr_log::check(phase == 7, $sformatf("bx_clk_o rises after phase %0d", phase));
+      awaiting_crossing = 0;
+      phase = 0;
+      crossing_start();
+    end else if (!awaiting_crossing) phase++;
+    bx_previous = bx_clk;
+    if (!awaiting_crossing && rst_n) begin
+      omr_log::check(bx_clk == (phase < 4), $sformatf("bx_clk_o is %0d in phase %0d", bx_clk, phase));
+      if (phase > 0) omr_log::check(lane_word == lane_word_held, $sformatf("lane_word_o changes in phase %0d", phase));
+      check_cal();
+      if (phase == 4) check_hit_or();
+    end
+    if (rst_n && adc_start) begin
+      omr_log::check(!adc_start_previous, "adc_start_o high for more than one clock");
+      if (!adc_start_previous) env.adc_started(int'(adc_select), clocks, phase);
+    end
+    adc_start_previous = adc_start;
+    adc_valid = 0;
+    if (rst_n && env.adc.tick(clocks, conversion, channel)) begin
+      adc_valid = 1;
+      adc_data = conversion;
+      env.adc_returned(channel, int'(conversion), clocks);
+    end
+  endfunction
+
+  function automatic void crossing_start();
+    cmd_nibble = env.begin_crossing();
+    env.sensor_step(applied);
+    foreach (applied[i]) discriminator[applied[i].row][applied[i].col] = applied[i].level;
+    lane_word_held = lane_word;
+    env.take_link(lane_word);
+    if (cal_inject) inject();
+  endfunction
+
+  function automatic void inject();
+    for (int r = 0; r < PIXEL_ROWS; r++)
+      for (int c = 0; c < PIXEL_COLS; c++)
+        if (pixel_analog[r][c].inject_en) void'(env.sensor.add_pulse(r, c, env.global_crossing + 1, env.injection_tot));
+  endfunction
+
+  function automatic void check_reset_outputs();
+    omr_log::check(!bx_clk && lane_word == '0 && !cal_inject && cal_fine_delay == '0 && hit_or == '0 && adc_select == '0 && !adc_start,
+                   "reset: outputs not zero while rst_ni is low");
+  endfunction
+
+  function automatic void check_cal();
+    bit expected = env.model.cal_expect.exists(env.crossing);
+    omr_log::check(cal_inject == expected, $sformatf("cal_inject_o is %0d in crossing %0d phase %0d", cal_inject, env.crossing, phase));
+    if (expected && cal_inject) omr_log::check(int'(cal_fine_delay) == env.model.cal_expect[env.crossing], $sformatf("cal_fine_delay_o is %0d", cal_fine_delay));
+    if (expected && phase == 7) env.cal_checks++;
+  endfunction
+
+  function automatic void check_hit_or();
+    int expected;
+    if (!env.hit_or_expect.exists(env.crossing)) return;
+    expected = env.hit_or_expect[env.crossing];
+    env.hit_or_expect.delete(env.crossing);
+    if (expected < 0) return;
+    env.hit_or_checks++;
+    omr_log::check(int'(hit_or) == expected, $sformatf("hit_or_o is %b in crossing %0d, expected %b", hit_or, env.crossing, 4'(expected)));
+  endfunction
+
+  // TEST TASKS
+  task automatic bench_start(int skew_seed = 1);
+    if (env == null) env = new(CORE_ROWS, CORE_COLS, BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY, CHIP_ID, skew_seed);
+    chip_reset(20);
+  endtask
+
+  // The reset is asserted between clock edges, since it is asynchronous.
+  task automatic chip_reset(int hold_clocks, realtime offset = 0.0);
+    @(negedge clk);
+    #(offset);
+    rst_n = 0;
+    env.reset_asserted();
+    repeat (hold_clocks) @(negedge clk);
+    check_analog_zero();
+    rst_n = 1;
+    while (awaiting_crossing) @(negedge clk);
+  endtask
+
+  task automatic wait_crossings(int count);
+    repeat (count) @(posedge bx_clk);
+  endtask
+
+  task automatic wait_until_crossing(int target);
+    while (env.crossing < target) @(posedge bx_clk);
+  endtask
+
+  task automatic wait_lock(int limit = 400);
+    int start = env.crossing;
+    while (!env.decoder.locked && env.crossing < start + limit) @(posedge bx_clk);
+    omr_log::check(env.decoder.locked, "command model never locked");
+    while (!env.link.all_locked() && env.crossing < start + limit) @(posedge bx_clk);
+    omr_log::check(env.link.all_locked(), "link receiver never locked");
+  endtask
+
+  task automatic wait_commands();
+    while (!env.source.idle()) @(posedge bx_clk);
+    wait_crossings(4);
+  endtask
+
+  task automatic write_reg(int addr, int data);
+    env.source.push_write(addr, data);
+    wait_commands();
+  endtask
+
+  task automatic read_reg(int addr);
+    env.source.push_read(addr);
+    wait_commands();
+  endtask
+
+  function automatic bit hit_at(int row, int col, int n, int length);
+    return env.sensor.add_pulse(row, col, env.global_crossing - env.crossing + n, length);
+  endfunction
+
+  function automatic bit trigger_at(int n, int tag = -1);
+    return env.source.schedule_trigger(n, env.model.latency_now(), tag);
+  endfunction
+
+  task automatic drain(int limit = 8000);
+    int start = env.crossing;
+    while ((!env.idle() || env.sensor.busy()) && env.crossing < start + limit) @(posedge bx_clk);
+    wait_crossings(80);
+  endtask
+
+  function automatic void check_analog_zero();
+    bit clear = 1;
+    for (int r = 0; r < PIXEL_ROWS; r++) if (pixel_analog[r] != '0) clear = 0;
+    omr_log::check(clear, "reset: pixel_analog_o not zero");
+  endfunction
+
+  task automatic check_pixel_analog();
+    int mismatches = 0;
+    for (int r = 0; r < PIXEL_ROWS; r++)
+      for (int c = 0; c < PIXEL_COLS; c++)
+        if (pixel_analog[r][c] != env.model.expected_analog(r, c)) begin
+          if (mismatches < 5) omr_log::error($sformatf("pixel_analog_o of row %0d column %0d is %h, expected %h", r, c, pixel_analog[r][c], env.model.expected_analog(r, c)));
+          mismatches++;
+        end
+    omr_log::check(mismatches == 0, $sformatf("pixel_analog_o differs in %0d pixels", mismatches));
+  endtask
+
+  task automatic finish_test(int min_events = 1);
+    env.final_checks();
+    env.summary();
+    omr_log::check(env.model.events_checked >= min_events, $sformatf("only %0d events checked", env.model.events_checked));
+    if (omr_log::errors == 0 && omr_log::checks > 0) $display("TEST PASSED (%0d checks)", omr_log::checks);
+    else $display("TEST FAILED (%0d errors in %0d checks)", omr_log::errors, omr_log::checks);
+    $finish;
+  endtask
+
+  task automatic read_counters();
+    int addresses[$] = '{REG_STATUS, REG_LOSS_LO, REG_LOSS_HI, REG_SEU_REGS, REG_SEU_LOGIC, REG_CMD_INVALID, REG_CMD_PROTOCOL,
+                         REG_TRIG_LOST, REG_EMPTY_EVENTS, REG_TRUNCATED, REG_DUPLICATES, REG_WATCHDOG_EVENTS, REG_UNDEFINED, REG_L1ID};
+    foreach (addresses[i]) env.source.push_read(addresses[i]);
+    wait_commands();
+  endtask
+
+  task automatic random_traffic(int triggers, real density, int latency_hint = 0);
+    env.sensor.density = density;
+    env.sensor.random_on = 1;
+    env.trigger_from = env.crossing + 2;
+    env.trigger_limit = env.source.triggers_scheduled + triggers;
+    env.random_triggers = 1;
+    while (env.source.triggers_scheduled < env.trigger_limit) @(posedge bx_clk);
+    env.random_triggers = 0;
+    wait_crossings(4);
+    env.sensor.random_on = 0;
+  endtask

@@ -1,0 +1,710 @@
+// REFERENCE MODEL
+typedef class omr_entry;
+
+class omr_hit;
+  int row;
+  int col;
+  int m;        // crossing of the leading edge
+  int length;   // samples high, -1 while the pulse lasts
+  int limit;
+  int moved;    // 0 stays, 1 moved to the previous crossing, 2 may have moved
+  bit fuzzy;    // configuration changed around the hit
+  int seen;
+  omr_entry home;
+
+  function int code(int now);
+    if (length >= 0) return (length < limit) ? length : 15;
+    if (now - m >= limit) return 15;
+    return -1;
+  endfunction
+
+  function int count(int now);
+    int samples = (length >= 0) ? length : now - m;
+    return min_int(samples, limit);
+  endfunction
+endclass
+
+class omr_entry;
+  int region;
+  int m;
+  omr_hit hits[$];
+  omr_hit moved_in[$];
+  int alloc;  // -1 unresolved, 0 lost, 1 allocated, 2 may be allocated
+  bit triggered;
+  int trig_l1id;
+  int trig_issue;
+  int release_ub;
+  int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
+  int assoc_lb;
+  int assoc_ub;
+endclass
+
+class omr_exp_event;
+  int l1id;
+  int n;
+  int c;
+  int d;
+  int k;
+  int latency;
+  int tag;
+  int bcid;
+  int frame_index;  // order of the set bit inside its frame
+  int issue_lb;  // clocks
+  int issue_ub;
+  bit fuzzy;
+  bit latency_fuzzy;
+  int ecr_before;  // ECR or BCR decided since the previous trigger frame
+  // filled in when received
+  bit received;
+  bit empty;
+  bit coalesced;
+  int records;
+  int trailer_crossing;
+  int close_lb;
+  int close_ub;
+  bit truncated;
+  bit duplicate;
+  bit timeout;
+  int pop_lb;  // clocks, the close of the event before
+endclass
+
+typedef struct {
+  int crossing;
+  int value;
+} history_t;
+
+typedef struct {
+  omr_hit hit;
+  bit must;
+} exp_hit_t;
+
+class omr_read_exp;
+  int addr;
+  int d;
+  int kind;  // 0 exact, 1 range, 2 set, 3 evaluated after the events
+  int value;
+  int low;
+  int high;
+  int values[$];
+endclass
+
+class omr_model;
+  // SIZE
+  int core_rows;
+  int core_cols;
+  int rows;
+  int cols;
+  int region_cols;
+  int buffer_depth;
+  int num_tags;
+  int max_latency;
+  int chip_id;
+  int now;
+
+  // REGISTERS
+  bit [15:0] regs[256];
+  history_t latency_hist[$];
+  history_t frontend_hist[$];
+  int latency_write_d[$];
+  int fuzzy_until;
+  int pixcfg_until;
+  bit [11:0] pixel_cfg[];
+  bit [15:0] pix_read_data;
+  int undefined_count;
+  bit any_hit_or;
+  pix_row_t hit_or_mask[MAX_PIX_ROWS];
+  int pixcfg_writes;
+
+  // TRIGGERS AND COUNTERS
+  int next_l1id;
+  int bcr_zero[$];
+  history_t l1id_hist[$];
+  int ecr_decisions[$];  // ECR and BCR
+  int ecr_only[$];
+  omr_exp_event expected[$];
+  omr_exp_event done[$];
+  int cal_expect[int];
+  int frames_triggered;
+
+  // MATRIX
+  int run_start[];
+  omr_hit open_hit[];
+  omr_entry region_entries[int][$];
+  int region_next[int];
+  omr_entry region_live[int][$];
+  omr_entry entries_at[int][$];
+  int lost_certain;
+  int lost_maybe;
+  int pruned_lost_certain;
+  int pruned_lost_maybe;
+
+  // RESULTS
+  int events_checked;
+  int hits_checked;
+  int hits_may_seen;
+  int hits_in_triggered;
+  int hits_lost_in_triggered;
+  int empty_events;
+  int coalesced_events;
+  int records_seen;
+  int trigger_hist_bins;
+  omr_read_exp reads[$];
+  omr_read_exp deferred[$];
+  int readbacks_checked;
+  bit expect_no_flags;
+  int ecr_count;
+  int bcr_count;
+  int event_latency_max;
+  int run_bcid;
+  int last_tagged_close_lb;
+
+  function new(int core_rows_in, int core_cols_in, int depth, int tags, int latency_limit, int chip);
+    core_rows = core_rows_in;
+    core_cols = core_cols_in;
+    rows = 8 * core_rows;
+    cols = 8 * core_cols;
+    region_cols = cols / 2;
+    buffer_depth = depth;
+    num_tags = tags;
+    max_latency = latency_limit;
+    chip_id = chip;
+    pixel_cfg = new[rows * cols];
+    run_start = new[rows * cols];
+    open_hit = new[rows * cols];
+    expect_no_flags = 1;
+    restart();
+  endfunction
+
+  // RESET
+  function void restart();
+    for (int a = 0; a < 256; a++) regs[a] = '0;
+    regs[REG_LATENCY] = 16'(max_latency < 500 ? max_latency : 500);
+    regs[REG_FRONTEND] = 16'h005F;
+    regs[REG_WATCHDOG] = 16'd4000;
+    regs[REG_LINK] = 16'd2;
+    regs[REG_MARKER_PERIOD] = 16'd1024;
+    regs[REG_SERVICE_SLOTS] = 16'd32;
+    regs[REG_CMD_LOCK] = 16'h0084;
+    regs[REG_CAL] = 16'h0010;
+    latency_hist.delete();
+    frontend_hist.delete();
+    latency_write_d.delete();
+    record_history(latency_hist, -1000, regs[REG_LATENCY]);
+    record_history(frontend_hist, -1000, regs[REG_FRONTEND]);
+    fuzzy_until = -1000;
+    pixcfg_until = -1000;
+    foreach (pixel_cfg[i]) pixel_cfg[i] = 12'h200;
+    pix_read_data = '0;
+    undefined_count = 0;
+    any_hit_or = 0;
+    for (int r = 0; r < MAX_PIX_ROWS; r++) hit_or_mask[r] = '0;
+    next_l1id = 0;
+    bcr_zero.delete();
+    bcr_zero.push_back(0);
+    l1id_hist.delete();
+    l1id_hist.push_back('{-1000, 0});
+    ecr_decisions.delete();
+    ecr_only.delete();
+    expected.delete();
+    done.delete();
+    cal_expect.delete();
+    foreach (run_start[i]) run_start[i] = -1;
+    foreach (open_hit[i]) open_hit[i] = null;
+    region_entries.delete();
+    region_next.delete();
+    region_live.delete();
+    entries_at.delete();
+    reads.delete();
+    deferred.delete();
+    pruned_lost_certain = 0;
+    pruned_lost_maybe = 0;
+    last_tagged_close_lb = 0;
+    now = 0;
+  endfunction
+
+  function void record_history(ref history_t hist[$], input int crossing, input int value);
+    history_t item;
+    item.crossing = crossing;
+    item.value = value;
+    hist.push_back(item);
+  endfunction
+
+  function int history_at(ref history_t hist[$], input int crossing);
+    int value = hist[0].value;
+    foreach (hist[i]) if (hist[i].crossing <= crossing) value = hist[i].value;
+    return value;
+  endfunction
+
+  function int latency_now();
+    return int'(regs[REG_LATENCY][8:0]);
+  endfunction
+
+  function int latency_min_since(int crossing);
+    int value = history_at(latency_hist, crossing);
+    foreach (latency_hist[i]) if (latency_hist[i].crossing >= crossing - 5) value = min_int(value, latency_hist[i].value);
+    return value;
+  endfunction
+
+  function int latency_max_since(int crossing);
+    int value = history_at(latency_hist, crossing);
+    foreach (latency_hist[i]) if (latency_hist[i].crossing >= crossing - 5) value = max_int(value, latency_hist[i].value);
+    return value;
+  endfunction
+
+  function int bcid_at(int crossing);
+    int zero = 0;
+    foreach (bcr_zero[i]) if (bcr_zero[i] <= crossing) zero = bcr_zero[i];
+    return (crossing - zero) & 16'hFFFF;
+  endfunction
+
+  // REGISTER FILE
+  function bit reg_defined(int addr);
+    return addr <= 8'h0B || (addr >= 8'h10 && addr <= 8'h1A) || (addr >= 8'h20 && addr <= 8'h2E) || (addr >= 8'h30 && addr <= 8'h37);
+  endfunction
+
+  function bit reg_writable(int addr);
+    return addr <= 8'h0B || (addr >= 8'h10 && addr <= 8'h18) || addr == 8'h1A;
+  endfunction
+
+  function bit [15:0] reg_mask(int addr);
+    case (addr)
+      8'h00: return 16'h01FF;
+      8'h01: return 16'h01FF;
+      8'h02: return 16'h0FFF;
+      8'h04: return 16'h0003;
+      8'h06: return 16'h00FF;
+      8'h08: return 16'h00FF;
+      8'h09: return 16'h1FFF;
+      8'h0A: return 16'h00FF;
+      8'h14: return 16'h01FF;
+      8'h15: return 16'h00FF;
+      8'h16: return 16'h0FFF;
+      8'h17: return 16'h01FF;
+      8'h18: return 16'h0003;
+      8'h1A: return 16'h0FFF;
+      default: return 16'hFFFF;
+    endcase
+  endfunction
+
+  function void write(int addr, int data, int d);
+    if (!reg_writable(addr)) begin
+      undefined_count++;
+      return;
+    end
+    if (addr == REG_LATENCY) begin
+      int value = data;
+      if (value < MIN_LATENCY) value = MIN_LATENCY;
+      if (value > max_latency) value = max_latency;
+      regs[addr] = 16'(value);
+      record_history(latency_hist, d, value);
+      latency_write_d.push_back(d);
+      return;
+    end
+    regs[addr] = 16'(data) & reg_mask(addr);
+    if (addr == REG_LINK && regs[addr] == 3) regs[addr] = 2;
+    if (addr >= REG_PIX_COLS_0 && addr <= REG_PIX_COLS_3)
+      for (int j = 0; j < 16; j++) if (16 * (addr - REG_PIX_COLS_0) + j >= core_cols) regs[addr][j] = 0;
+    if (addr == REG_FRONTEND) begin
+      record_history(frontend_hist, d, regs[addr]);
+      mark_fuzzy(d - 16, d + 5);
+    end
+    if (addr == REG_PIX_CMD) begin
+      pixel_operation(data, d);
+      regs[addr] = '0;
+    end
+  endfunction
+
+  function void pixel_operation(int command, int d);
+    int row = int'(regs[REG_PIX_ROW][8:0]);
+    bit [11:0] fields = regs[REG_PIX_FIELDS][11:0];
+    bit [11:0] value = regs[REG_PIX_DATA][11:0];
+    if (command[0]) begin
+      pixcfg_writes++;
+      for (int core_col = 0; core_col < core_cols; core_col++) begin
+        if (!regs[REG_PIX_COLS_0+core_col/16][core_col%16]) continue;
+        for (int j = 0; j < 8; j++) begin
+          int index;
+          if (!regs[REG_PIX_MASK][j] || row >= rows) continue;
+          index = row * cols + 8 * core_col + j;
+          pixel_cfg[index] = (pixel_cfg[index] & ~fields) | (value & fields);
+        end
+      end
+      rebuild_hit_or();
+      mark_fuzzy(d - 1, d + 14);
+      pixcfg_until = d + 14;
+    end
+    if (command[1]) begin
+      int col = int'(regs[REG_PIX_READ_COL][8:0]);
+      pix_read_data = (row < rows && col < cols) ? {4'h8, pixel_cfg[row*cols+col]} : 16'h8000;
+    end
+  endfunction
+
+  function void rebuild_hit_or();
+    any_hit_or = 0;
+    for (int r = 0; r < rows; r++) begin
+      hit_or_mask[r] = '0;
+      for (int c = 0; c < cols; c++) if (pixel_cfg[r*cols+c][11]) hit_or_mask[r][c] = 1;
+      if (hit_or_mask[r] != '0) any_hit_or = 1;
+    end
+  endfunction
+
+  function pixel_analog_t expected_analog(int row, int col);
+    bit [11:0] cfg = pixel_cfg[row*cols+col];
+    return {cfg[10], cfg[8:0]};
+  endfunction
+
+  function bit pixel_enabled(int row, int col);
+    return pixel_cfg[row*cols+col][9];
+  endfunction
+
+  function void mark_fuzzy(int first, int last);
+    for (int m = first; m <= now; m++) begin
+      if (!entries_at.exists(m)) continue;
+      foreach (entries_at[m][i]) begin
+        foreach (entries_at[m][i].hits[j]) entries_at[m][i].hits[j].fuzzy = 1;
+      end
+    end
+    fuzzy_until = max_int(fuzzy_until, last);
+  endfunction
+
+  // Reads are judged against the state at the decision, widened where the
+  // value moves while the read passes through the register file.
+  function void read(int addr, int d);
+    omr_read_exp item = new();
+    item.addr = addr;
+    item.d = d;
+    item.kind = 0;
+    if (!reg_defined(addr)) begin
+      undefined_count++;
+      item.value = 0;
+    end else if (reg_writable(addr)) begin
+      item.value = (addr == REG_PIX_CMD) ? 0 : int'(regs[addr]);
+    end else begin
+      case (addr)
+        REG_PIX_READ_DATA: item.value = pix_read_data;
+        REG_STATUS: item.value = 1;
+        REG_SEU_REGS, REG_SEU_LOGIC: item.value = 0;
+        REG_UNDEFINED: item.value = undefined_count;
+        REG_L1ID: begin
+          item.kind = 2;
+          foreach (l1id_hist[i]) if (l1id_hist[i].crossing >= d - 6 && l1id_hist[i].crossing <= d + 5) item.values.push_back(l1id_hist[i].value);
+          item.values.push_back(l1id_at(d - 6));
+        end
+        REG_BCID: begin
+          item.kind = 2;
+          for (int x = d; x <= d + 6; x++) item.values.push_back(bcid_at(x));
+        end
+        default: item.kind = 3;
+      endcase
+    end
+    reads.push_back(item);
+  endfunction
+
+  function int l1id_at(int crossing);
+    int value = 0;
+    foreach (l1id_hist[i]) if (l1id_hist[i].crossing <= crossing) value = l1id_hist[i].value;
+    return value;
+  endfunction
+
+  // TRIGGERS
+  function void trigger(int c, int d, int pattern, int tag);
+    int latency = latency_now();
+    int index = 0;
+    bit latency_fuzzy = 0;
+    foreach (latency_write_d[i]) if (d >= latency_write_d[i] - 1 && d <= latency_write_d[i] + 5) latency_fuzzy = 1;
+    frames_triggered++;
+    for (int k = 0; k < 4; k++) begin
+      omr_exp_event item;
+      if (!pattern[3-k]) continue;
+      item = new();
+      item.l1id = next_l1id;
+      next_l1id = (next_l1id + 1) & 16'hFFFF;
+      item.c = c;
+      item.d = d;
+      item.k = k;
+      item.latency = latency;
+      item.n = c - latency + k;
+      item.tag = tag;
+      item.bcid = (bcid_at(d) - (latency + 2 - k)) & 16'hFFFF;
+      item.frame_index = index;
+      item.issue_lb = 8 * (c + 3 + k) + 2;
+      item.issue_ub = item.issue_lb + 1;
+      item.latency_fuzzy = latency_fuzzy;
+      item.fuzzy = latency_fuzzy;
+      foreach (latency_write_d[i]) if (latency_write_d[i] >= item.n - 5 && latency_write_d[i] <= d) item.fuzzy = 1;
+      expected.push_back(item);
+      index++;
+    end
+    record_history(l1id_hist, d, next_l1id);
+  endfunction
+
+  function void ecr(int d);
+    next_l1id = 0;
+    ecr_count++;
+    ecr_decisions.push_back(d);
+    ecr_only.push_back(d);
+    record_history(l1id_hist, d, 0);
+  endfunction
+
+  function void bcr(int d);
+    bcr_zero.push_back(d + 1);
+    bcr_count++;
+    ecr_decisions.push_back(d);
+  endfunction
+
+  // A new command cancels an injection that has not started yet.
+  function int calibrate(int d);
+    int keys[$];
+    int delay = max_int(1, int'(regs[REG_CAL][7:0]));
+    foreach (cal_expect[x]) if (x > d + 1) keys.push_back(x);
+    foreach (keys[i]) cal_expect.delete(keys[i]);
+    cal_expect[d+1+delay] = int'(regs[REG_CAL][12:8]);
+    return d + 1 + delay;
+  endfunction
+
+  // HITS
+  function void begin_crossing(int n);
+    now = n;
+  endfunction
+
+  function int region_id(int row, int col);
+    return (row / 2) * region_cols + col / 2;
+  endfunction
+
+  function void pixel_change(int n, int row, int col, bit level);
+    int index = row * cols + col;
+    if (level) begin
+      omr_hit hit;
+      omr_entry entry;
+      int region;
+      run_start[index] = n;
+      if (!pixel_enabled(row, col)) return;
+      hit = new();
+      hit.row = row;
+      hit.col = col;
+      hit.m = n;
+      hit.length = -1;
+      hit.limit = int'(history_at(frontend_hist, n) & 15);
+      if (hit.limit == 0) hit.limit = 15;
+      hit.fuzzy = (n <= fuzzy_until);
+      region = region_id(row, col);
+      if (region_entries.exists(region) && region_entries[region].size() > 0 && region_entries[region][$].m == n)
+        entry = region_entries[region][$];
+      else begin
+        entry = new();
+        entry.region = region;
+        entry.m = n;
+        entry.alloc = -1;
+        region_entries[region].push_back(entry);
+        if (!region_next.exists(region)) region_next[region] = 0;
+        entries_at[n].push_back(entry);
+      end
+      hit.home = entry;
+      entry.hits.push_back(hit);
+      open_hit[index] = hit;
+    end else begin
+      if (open_hit[index] != null) open_hit[index].length = n - run_start[index];
+      open_hit[index] = null;
+      run_start[index] = -1;
+    end
+  endfunction
+
+  // After a reset every high discriminator gives a leading edge in crossing 0.
+  function void sample_after_reset(omr_sensor sensor);
+    for (int r = 0; r < rows; r++) begin
+      if (sensor.level[r] == '0) continue;
+      for (int c = 0; c < cols; c++) if (sensor.level[r][c]) pixel_change(0, r, c, 1);
+    end
+  endfunction
+
+  // OCCUPANCY
+  function void release_bounds(omr_entry entry, output int low, output int high);
+    if (entry.assoc == 1) begin
+      low  = entry.assoc_lb;
+      high = entry.assoc_ub;
+      return;
+    end
+    if (entry.triggered) begin
+      low  = entry.trig_issue;
+      high = entry.release_ub;
+    end else begin
+      low  = entry.m + EXPIRY_MARGIN + latency_min_since(entry.m) - 2;
+      high = entry.m + EXPIRY_MARGIN + latency_max_since(entry.m) + 8;
+    end
+    if (entry.assoc == 2) low = min_int(low, entry.assoc_lb);
+  endfunction
+
+  function void allocate(omr_entry entry);
+    int certain = 0;
+    int possible = 0;
+    omr_entry keep[$];
+    foreach (region_live[entry.region][i]) begin
+      omr_entry other = region_live[entry.region][i];
+      int low;
+      int high;
+      release_bounds(other, low, high);
+      if (high < entry.m - 1) continue;
+      keep.push_back(other);
+      possible++;
+      if (other.alloc == 1 && low >= entry.m + 2) certain++;
+    end
+    region_live[entry.region] = keep;
+    if (possible < buffer_depth) entry.alloc = 1;
+    else if (certain >= buffer_depth) entry.alloc = 0;
+    else entry.alloc = 2;
+    if (entry.alloc != 0) region_live[entry.region].push_back(entry);
+    if (entry.alloc == 0) lost_certain += entry.hits.size();
+    if (entry.alloc == 2) lost_maybe += entry.hits.size();
+  endfunction
+
+  function void associate(omr_entry entry);
+    omr_entry previous;
+    int frontend = history_at(frontend_hist, entry.m);
+    int threshold = (frontend >> 5) & 15;
+    bit has_large = 0;
+    omr_hit small_hits[$];
+    int known_ub;
+    int longest = 0;
+    int shortest = 100;
+    bit sure;
+    int count = region_entries[entry.region].size();
+    if (!frontend[4] || entry.alloc == 0) return;
+    previous = null;
+    for (int i = region_next[entry.region] - 1; i >= 0; i--) begin
+      if (region_entries[entry.region][i].m == entry.m - 1) previous = region_entries[entry.region][i];
+      if (region_entries[entry.region][i].m < entry.m - 1) break;
+    end
+    if (previous == null || previous.alloc == 0) return;
+    foreach (previous.hits[i]) if (previous.hits[i].count(now) > threshold) has_large = 1;
+    if (!has_large) return;
+    foreach (entry.hits[i]) begin
+      int code = entry.hits[i].code(now);
+      if (entry.hits[i].length >= 0 && code >= 0 && code <= threshold) begin
+        small_hits.push_back(entry.hits[i]);
+        longest = max_int(longest, entry.hits[i].length);
+        shortest = min_int(shortest, entry.hits[i].length);
+      end
+    end
+    if (small_hits.size() == 0) return;
+    known_ub = max_int(entry.m + longest, previous.m + threshold) + 4;
+    sure = known_ub < previous.m + latency_min_since(previous.m) && previous.alloc == 1 && entry.alloc == 1;
+    foreach (small_hits[i]) begin
+      small_hits[i].moved = sure ? 1 : 2;
+      if (small_hits[i].fuzzy) small_hits[i].moved = 2;
+      if (small_hits[i].moved == 2) sure = 0;
+      previous.moved_in.push_back(small_hits[i]);
+    end
+    if (small_hits.size() == entry.hits.size()) begin
+      entry.assoc = sure ? 1 : 2;
+      entry.assoc_lb = entry.m + shortest;
+      entry.assoc_ub = known_ub + 2;
+    end
+  endfunction
+
+  function void resolve_region(int region, int upto);
+    while (region_next[region] < region_entries[region].size()) begin
+      omr_entry entry = region_entries[region][region_next[region]];
+      if (entry.m > upto) break;
+      allocate(entry);
+      associate(entry);
+      region_next[region]++;
+    end
+  endfunction
+
+  function void resolve_all(int upto);
+    foreach (region_entries[region]) resolve_region(region, upto);
+  endfunction
+
+  // Hits expected in the event of crossing n, with whether each must appear.
+  function void collect(omr_exp_event item, ref exp_hit_t hits[int]);
+    int n = item.n;
+    hits.delete();
+    if (entries_at.exists(n)) foreach (entries_at[n][i]) resolve_region(entries_at[n][i].region, n + 1);
+    if (entries_at.exists(n + 1)) foreach (entries_at[n+1][i]) resolve_region(entries_at[n+1][i].region, n + 1);
+    if (!entries_at.exists(n)) return;
+    foreach (entries_at[n][i]) begin
+      omr_entry entry = entries_at[n][i];
+      bit firm;
+      int expiry_lb = entry.m + EXPIRY_MARGIN + latency_min_since(entry.m) - 2;
+      if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) begin
+        if (entry.alloc == 0) hits_lost_in_triggered += entry.hits.size();
+        continue;
+      end
+      firm = entry.alloc == 1 && !item.fuzzy && item.issue_ub / 8 < expiry_lb;
+      foreach (entry.hits[j]) begin
+        exp_hit_t slot;
+        if (entry.hits[j].moved == 1) continue;
+        slot.hit = entry.hits[j];
+        slot.must = firm && entry.hits[j].moved == 0 && !entry.hits[j].fuzzy;
+        hits[entry.hits[j].row*cols+entry.hits[j].col] = slot;
+      end
+      foreach (entry.moved_in[j]) begin
+        exp_hit_t slot;
+        slot.hit = entry.moved_in[j];
+        slot.must = firm && entry.moved_in[j].moved == 1 && !entry.moved_in[j].fuzzy && entry.moved_in[j].home.alloc == 1;
+        hits[entry.moved_in[j].row*cols+entry.moved_in[j].col] = slot;
+      end
+      hits_in_triggered += entry.hits.size();
+    end
+  endfunction
+
+  function void mark_triggered(omr_exp_event item);
+    if (!entries_at.exists(item.n)) return;
+    foreach (entries_at[item.n][i]) begin
+      omr_entry entry = entries_at[item.n][i];
+      if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
+      entry.triggered = 1;
+      entry.trig_l1id = item.l1id;
+      entry.trig_issue = item.c + 3 + item.k;
+      entry.release_ub = item.trailer_crossing + 2;
+    end
+  endfunction
+
+  // Diagnosis of a hit nobody expected.
+  function string explain_pixel(int row, int col);
+    string text = "";
+    for (int m = now; m >= 0 && m > now - 1200; m--) begin
+      if (!entries_at.exists(m)) continue;
+      foreach (entries_at[m][i]) foreach (entries_at[m][i].hits[j]) begin
+        omr_hit hit = entries_at[m][i].hits[j];
+        if (hit.row == row && hit.col == col)
+          text = {text, $sformatf(" [edge in %0d, length %0d, alloc %0d, moved %0d, seen %0d]", hit.m, hit.length,
+                                  entries_at[m][i].alloc, hit.moved, hit.seen)};
+      end
+    end
+    return (text == "") ? " [no leading edge recorded]" : text;
+  endfunction
+
+  // Loss counter bounds up to a crossing, once every event before it is known.
+  // Entries are resolved only when the ToT of their hits is final.
+  function void loss_bounds(int upto, output int low, output int high);
+    int certain = 0;
+    int maybe = 0;
+    resolve_all(min_int(upto, now - 17));
+    foreach (region_entries[region]) begin
+      foreach (region_entries[region][i]) begin
+        omr_entry entry = region_entries[region][i];
+        if (entry.m > upto) continue;
+        if (entry.alloc == 0) certain += entry.hits.size();
+        if (entry.alloc == 2 || entry.alloc < 0) maybe += entry.hits.size();
+      end
+    end
+    low  = certain + pruned_lost_certain;
+    high = certain + maybe + pruned_lost_certain + pruned_lost_maybe;
+  endfunction
+
+  // Drop resolved history that no check can reach any more.
+  function void prune(int oldest);
+    int keys[$];
+    foreach (entries_at[m]) if (m < oldest) keys.push_back(m);
+    foreach (keys[i]) entries_at.delete(keys[i]);
+    foreach (region_entries[region]) begin
+      while (region_next[region] > 0 && region_entries[region][0].m < oldest) begin
+        omr_entry entry = region_entries[region].pop_front();
+        if (entry.alloc == 0) pruned_lost_certain += entry.hits.size();
+        if (entry.alloc == 2) pruned_lost_maybe += entry.hits.size();
+        region_next[region]--;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,12 @@
+package omr_tb_pkg;
+  import omr_pkg::*;
+  import omr_symbols_pkg::*;
+
+`include "omr_tb_util.svh"
+`include "omr_tb_cmd.svh"
+`include "omr_tb_sensor.svh"
+`include "omr_tb_link.svh"
+`include "omr_tb_model.svh"
+`include "omr_tb_env.svh"
+
+endpackage
