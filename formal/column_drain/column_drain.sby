@@ -1,0 +1,35 @@
+[tasks]
+drain2 drain
+drain3 drain
+fair2 fair
+fair3 fair
+head3 head
+head4 head
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+drain2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 --top omr_column_drain_harness omr_pkg.sv omr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+drain3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 --top omr_column_drain_harness omr_pkg.sv omr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 --top omr_column_drain_harness omr_pkg.sv omr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+fair3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 -G FAIR=1 --top omr_column_drain_harness omr_pkg.sv omr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+head3: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=3 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_column_head.sv omr_column_head_harness.sv
+head4: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=4 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_column_head.sv omr_column_head_harness.sv
+drain: prep -top omr_column_drain_harness
+fair: prep -top omr_column_drain_harness
+head: prep -top omr_column_head_harness
+
+[files]
+../../rtl/include/omr_assert.svh
+../../rtl/pkg/omr_pkg.sv
+../../rtl/wrap/omr_tmr_copy.sv
+../../rtl/wrap/omr_tmr_reg.sv
+../../rtl/wrap/omr_skid.sv
+../../rtl/matrix/omr_column_stage.sv
+../../rtl/matrix/omr_column_head.sv
+omr_column_drain_harness.sv
+omr_column_head_harness.sv

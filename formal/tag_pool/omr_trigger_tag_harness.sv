@@ -1,0 +1,166 @@
+// Proof harness of the trigger manager: tags on the broadcast against a model of the allocated set.
+`include "omr_assert.svh"
+
+module omr_trigger_tag_harness
+  import omr_pkg::*;
+#(
+    parameter int unsigned NUM_TAGS    = 8,
+    parameter int unsigned MAX_LATENCY = 100
+) (
+    input logic                  clk_i,
+    input logic                  trigger_request_i,
+    input logic [ PATTERN_W-1:0] pattern_i,
+    input logic [TRIG_TAG_W-1:0] trigger_tag_i,
+    input logic                  ecr_request_i,
+    input logic                  bcr_request_i,
+    input logic [ LATENCY_W-1:0] latency_i,
+    input logic                  desc_ready_i,
+    input logic                  release_request_i,
+    input logic [     TAG_W-1:0] release_pick_i
+);
+
+  localparam logic [PHASE_W-1:0] PULSE_PHASE = PHASE_W'(DECODE_DELAY - 1);
+  localparam int unsigned FRAME_CROSSINGS = PATTERN_W - 1;  // pulse slots a frame keeps busy
+
+  // RESET
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  assign rst_n = started_q;
+
+  function automatic logic [TAG_W-1:0] lowest(logic [NUM_TAGS-1:0] tags);
+    lowest = '0;
+    for (int tag = NUM_TAGS - 1; tag >= 0; tag--) begin
+      if (tags[tag]) lowest = TAG_W'(tag);
+    end
+  endfunction
+
+  // LEGAL COMMAND PULSES
+  // Pulses come in the pulse phase only, and a trigger frame is issued in
+  // full before the next trigger or reset command arrives.
+  logic [PHASE_W-1:0] phase;
+  logic [        1:0] frame_busy_q;
+  logic               pulse_slot;
+  logic               trigger_valid;
+  logic               ecr;
+  logic               bcr;
+  logic [LATENCY_W-1:0] latency;
+
+  assign pulse_slot = rst_n && phase == PULSE_PHASE && frame_busy_q == '0;
+  assign trigger_valid = pulse_slot && trigger_request_i && pattern_i != '0;
+  assign ecr = pulse_slot && !trigger_valid && ecr_request_i;
+  assign bcr = pulse_slot && !trigger_valid && bcr_request_i;
+  assign latency = (latency_i >= LATENCY_W'(MIN_LATENCY) && latency_i <= LATENCY_W'(MAX_LATENCY))
+      ? latency_i : LATENCY_W'(MIN_LATENCY);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_busy_q <= '0;
+    end else if (trigger_valid) begin
+      frame_busy_q <= 2'(FRAME_CROSSINGS);
+    end else if (phase == PULSE_PHASE && frame_busy_q != '0) begin
+      frame_busy_q <= frame_busy_q - 1'b1;
+    end
+  end
+
+  // MODEL OF THE ALLOCATED SET
+  // A tag counts as allocated from the clock after it is broadcast. Only
+  // allocated tags are released.
+  bcast_t              bcast;
+  logic [NUM_TAGS-1:0] allocated_q;
+  logic [NUM_TAGS-1:0] allocated_d;
+  logic [NUM_TAGS-1:0] free_last_q;
+  logic [NUM_TAGS-1:0] free_before_q;  // free set two clocks ago
+  logic [         1:0] age_q;  // clocks since reset, saturating
+  logic                release_valid;
+
+  assign release_valid = release_request_i && 32'(release_pick_i) < NUM_TAGS
+      && allocated_q[release_pick_i];
+
+  always_comb begin
+    allocated_d = allocated_q;
+    if (bcast.trig_valid && 32'(bcast.trig_tag) < NUM_TAGS) allocated_d[bcast.trig_tag] = 1'b1;
+    if (release_valid) allocated_d[release_pick_i] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated_q   <= '0;
+      free_last_q   <= '0;
+      free_before_q <= '0;
+      age_q         <= '0;
+    end else begin
+      allocated_q   <= allocated_d;
+      free_last_q   <= ~allocated_q;
+      free_before_q <= free_last_q;
+      if (age_q != '1) age_q <= age_q + 1'b1;
+    end
+  end
+
+  // DESIGN UNDER PROOF
+  logic        desc_valid;
+  event_desc_t desc;
+  logic        desc_coalesced;
+  logic        bx_strobe;
+  logic        bx_clk;
+  logic        empty_event;
+  logic [L1ID_W-1:0] l1id;
+  logic [BCID_W-1:0] bcid;
+  logic        seu;
+
+  omr_trigger_manager #(
+      .NUM_TAGS   (NUM_TAGS),
+      .MAX_LATENCY(MAX_LATENCY)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .phase_o          (phase),
+      .bx_strobe_o      (bx_strobe),
+      .bx_clk_o         (bx_clk),
+      .trigger_valid_i  (trigger_valid),
+      .trigger_pattern_i(pattern_i),
+      .trigger_tag_i    (trigger_tag_i),
+      .ecr_i            (ecr),
+      .bcr_i            (bcr),
+      .latency_i        (latency),
+      .bcast_o          (bcast),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc),
+      .desc_coalesced_o (desc_coalesced),
+      .desc_ready_i     (desc_ready_i),
+      .release_valid_i  (release_valid),
+      .release_tag_i    (release_pick_i),
+      .empty_event_o    (empty_event),
+      .l1id_o           (l1id),
+      .bcid_o           (bcid),
+      .seu_o            (seu)
+  );
+
+  // CHECKS
+  // A broadcast tag was taken on the edge before it shows, from the offer of
+  // the clock before that, so it is the lowest tag free two clocks earlier.
+  // Issue slots are a crossing apart, so no other take falls in between.
+  logic exclusive_ok;
+  logic lowest_ok;
+
+  assign exclusive_ok = !bcast.trig_valid
+      || (32'(bcast.trig_tag) < NUM_TAGS && !allocated_q[bcast.trig_tag]);
+  assign lowest_ok = !bcast.trig_valid || age_q < 2'd2
+      || (free_before_q != '0 && bcast.trig_tag == lowest(free_before_q));
+
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      assert (exclusive_ok);
+      assert (lowest_ok);
+    end
+  end
+`else
+  `OMR_ASSERT(a_exclusive, bcast.trig_valid |-> 32'(bcast.trig_tag) < NUM_TAGS
+              && !allocated_q[bcast.trig_tag], clk_i, rst_n)
+  `OMR_ASSERT(a_lowest, bcast.trig_valid && age_q >= 2'd2 |-> ($past(allocated_q, 2) != '1)
+              && bcast.trig_tag == lowest(~$past(allocated_q, 2)), clk_i, rst_n)
+`endif
+
+endmodule
