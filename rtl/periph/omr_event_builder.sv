@@ -125,10 +125,13 @@ module omr_event_builder
   logic [     POS_W-1:0] position_q;
   logic                  take_desc;
   logic                  desc_run;
+  logic [    L1ID_W-1:0] desc_remaining;  // events of a run after its first
 
-  // Only an empty descriptor carries a run. A run entry with a count of one
-  // cannot be told from a plain empty descriptor and goes out as one.
+  // Only an empty descriptor carries a run. The coalesced input marks a run
+  // entry, which can hold a single event.
   assign desc_run = desc_i.empty && (desc_coalesced_i || (desc_i.run_count > L1ID_W'(1)));
+  assign desc_remaining = (desc_run && desc_i.run_count > L1ID_W'(1)) ?
+      desc_i.run_count - 1'b1 : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +256,7 @@ module omr_event_builder
           control_d.tag                = desc_i.tag;
           control_d.dup_pending        = 1'b0;
           run_d.l1id                   = desc_i.l1id;
-          run_d.remaining              = desc_run ? desc_i.run_count - 1'b1 : '0;
+          run_d.remaining              = desc_remaining;
           trailer_d                    = '0;
         end
       end

@@ -53,6 +53,7 @@ module tb_event_builder
   // DESIGN
   logic                      desc_valid;
   event_desc_t               desc;
+  logic                      desc_coalesced;
   logic                      desc_ready;
   logic                      root_valid;
   tree_beat_t                root;
@@ -77,7 +78,7 @@ module tb_event_builder
       .bx_strobe_i     (bx_strobe),
       .desc_valid_i    (desc_valid),
       .desc_i          (desc),
-      .desc_coalesced_i(1'b0),
+      .desc_coalesced_i(desc_coalesced),
       .desc_ready_o    (desc_ready),
       .root_valid_i    (root_valid),
       .root_i          (root),
@@ -104,6 +105,7 @@ module tb_event_builder
   event_checker              scoreboard = new("builder");
   root_item_t                root_queue                  [$];
   event_desc_t               desc_queue                  [$];
+  bit                        coalesced_queue             [$];
   logic         [ TAG_W-1:0] free_tags                   [$];
   int unsigned               desc_total;
   int unsigned               errors;
@@ -169,10 +171,11 @@ module tb_event_builder
     end
   endfunction
 
-  task automatic add_event(event_desc_t desc_item, tree_word_t words[$]);
-    expand(desc_item, desc_total, words, knobs.event_limit, scoreboard.expected);
+  task automatic add_event(event_desc_t desc_item, tree_word_t words[$], bit coalesced = 1'b0);
+    expand(desc_item, coalesced, desc_total, words, knobs.event_limit, scoreboard.expected);
     if (!desc_item.empty) pack(words);
     desc_queue.push_back(desc_item);
+    coalesced_queue.push_back(coalesced);
     desc_total++;
   endtask
 
@@ -203,9 +206,9 @@ module tb_event_builder
     logic [TAG_W-1:0] tag;
     kind = $urandom_range(99);
     if (kind < knobs.empty_percent) begin
-      add_event(new_desc(1'b1, 1), words);
+      add_event(new_desc(1'b1, 1), words, chance(30));  // some are runs of one event
     end else if (kind < knobs.empty_percent + knobs.run_percent) begin
-      add_event(new_desc(1'b1, $urandom_range(8, 2)), words);
+      add_event(new_desc(1'b1, $urandom_range(8, 2)), words, chance(80));
     end else begin
       take_tag(tag);
       desc_item = new_desc(1'b0, 1);
@@ -255,8 +258,9 @@ module tb_event_builder
     word.token = 1'b1;
     word.tag = tag;
     words.push_back(word);
-    expand(desc_item, desc_total, words, knobs.event_limit, scoreboard.expected);
+    expand(desc_item, 1'b0, desc_total, words, knobs.event_limit, scoreboard.expected);
     desc_queue.push_back(desc_item);
+    coalesced_queue.push_back(1'b0);
     desc_total++;
 
     // pairs lists the beat sizes in order
@@ -311,11 +315,15 @@ module tb_event_builder
       evt_ready   <= 1'b0;
       pause_armed <= 1'b0;
     end else begin
-      if (desc_valid && desc_ready) scoreboard.desc_taken(desc_queue.pop_front());
+      if (desc_valid && desc_ready) begin
+        scoreboard.desc_taken(desc_queue.pop_front());
+        void'(coalesced_queue.pop_front());
+      end
       if (!desc_valid || desc_ready) begin
         if (desc_queue.size() > 0 && chance(knobs.desc_percent)) begin
-          desc_valid <= 1'b1;
-          desc       <= desc_queue[0];
+          desc_valid     <= 1'b1;
+          desc           <= desc_queue[0];
+          desc_coalesced <= coalesced_queue[0];
         end else begin
           desc_valid <= 1'b0;
         end
@@ -498,6 +506,9 @@ module tb_event_builder
     add_event(new_desc(1'b1, 1), no_words);
     add_event(new_desc(1'b1, 5), no_words);
     add_event(new_desc(1'b1, 0), no_words);  // zero count taken as one event
+    add_event(new_desc(1'b1, 1), no_words, 1'b1);  // run entry of one event
+    add_event(new_desc(1'b1, 0), no_words, 1'b1);
+    add_event(new_desc(1'b1, 3), no_words, 1'b1);
     next_l1id = L1ID_W'(16'hFFFE);
     add_event(new_desc(1'b1, 4), no_words);  // L1ID wraps inside the run
     drain(k.name);

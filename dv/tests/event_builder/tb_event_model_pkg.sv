@@ -31,9 +31,9 @@ package tb_event_model_pkg;
   // EVENTS OF ONE DESCRIPTOR
   // words holds the tag's stream as the root delivers it, ending with its
   // token. It is ignored for empty descriptors.
-  function automatic void expand(input event_desc_t desc, input int unsigned desc_index,
-                                 input tree_word_t words[$], input int unsigned limit,
-                                 ref expected_event events[$]);
+  function automatic void expand(input event_desc_t desc, input bit coalesced,
+                                 input int unsigned desc_index, input tree_word_t words[$],
+                                 input int unsigned limit, ref expected_event events[$]);
     expected_event event_item;
     tree_word_t    previous;
     bit            have_previous;
@@ -48,7 +48,7 @@ package tb_event_model_pkg;
         event_item.header.trigger_tag = desc.trigger_tag;
         event_item.header.position = desc.position;
         event_item.header.empty = 1'b1;
-        event_item.header.coalesced = desc.run_count > 1;
+        event_item.header.coalesced = coalesced || desc.run_count > 1;
         event_item.trailer = '0;
         event_item.has_tag = 1'b0;
         event_item.desc_index = desc_index;

@@ -71,6 +71,7 @@ module tb_merge_tree
   logic                        builder_ready;
   logic                        desc_valid;
   event_desc_t                 desc;
+  logic                        desc_coalesced;
   logic                        desc_ready;
   logic                        evt_valid;
   evt_beat_t                   evt;
@@ -148,7 +149,7 @@ module tb_merge_tree
       .bx_strobe_i     (bx_strobe),
       .desc_valid_i    (desc_valid),
       .desc_i          (desc),
-      .desc_coalesced_i(1'b0),
+      .desc_coalesced_i(desc_coalesced),
       .desc_ready_o    (desc_ready),
       .root_valid_i    (builder_valid),
       .root_i          (builder_beat),
@@ -172,6 +173,7 @@ module tb_merge_tree
   tree_word_t fifo_expect[CORE_COLS][$];  // expected at each buffer output
   tree_word_t root_expect[$];  // expected at the tree root
   event_desc_t desc_queue[$];
+  bit coalesced_queue[$];
   logic [TAG_W-1:0] free_tags[$];
   int unsigned desc_total;
   int unsigned tree_checks;
@@ -274,7 +276,9 @@ module tb_merge_tree
     event_desc_t desc_item;
     tree_word_t words[$];
     int unsigned kind;
+    bit coalesced;
     kind = $urandom_range(99);
+    coalesced = 1'b0;
     desc_item = '0;
     desc_item.l1id = next_l1id;
     desc_item.bcid = BCID_W'($urandom);
@@ -283,9 +287,11 @@ module tb_merge_tree
     desc_item.run_count = 1;
     if (kind < knobs.empty_percent) begin
       desc_item.empty = 1'b1;
+      coalesced = chance(30);  // a run entry closed after one event
     end else if (kind < knobs.empty_percent + knobs.run_percent) begin
       desc_item.empty = 1'b1;
       desc_item.run_count = L1ID_W'($urandom_range(6, 2));
+      coalesced = 1'b1;
     end else begin
       while (free_tags.size() == 0) @(posedge clk);
       free_tags.shuffle();
@@ -293,8 +299,9 @@ module tb_merge_tree
       make_tagged(desc_item.tag, words);
     end
     next_l1id += desc_item.run_count;
-    expand(desc_item, desc_total, words, knobs.event_limit, scoreboard.expected);
+    expand(desc_item, coalesced, desc_total, words, knobs.event_limit, scoreboard.expected);
     desc_queue.push_back(desc_item);
+    coalesced_queue.push_back(coalesced);
     desc_total++;
   endtask
 
@@ -320,11 +327,13 @@ module tb_merge_tree
 
       if (desc_valid && desc_ready) begin
         scoreboard.desc_taken(desc_queue.pop_front());
+        void'(coalesced_queue.pop_front());
       end
       if (!desc_valid || desc_ready) begin
         if (desc_queue.size() > 0 && chance(knobs.desc_percent)) begin
-          desc_valid <= 1'b1;
-          desc       <= desc_queue[0];
+          desc_valid     <= 1'b1;
+          desc           <= desc_queue[0];
+          desc_coalesced <= coalesced_queue[0];
         end else begin
           desc_valid <= 1'b0;
         end
