@@ -1,7 +1,7 @@
 OMR_ROOT := $(CURDIR)
 export OMR_ROOT
 
-.PHONY: all lint test elab mutants formal perf clean
+.PHONY: all lint test test-top elab mutants formal perf clean
 
 all: lint elab test
 
@@ -13,6 +13,9 @@ elab:
 
 test:
 	scripts/run_tests.sh
+
+test-top:
+	TOP_TESTS=1 scripts/run_tests.sh
 
 mutants:
 	scripts/mutants_run.sh

@@ -25,7 +25,8 @@ is not yet built, or that fails, also stands in the known-issues list.
      - The head injects a token no earlier than ``TOKEN_DELAY`` clocks after
        the broadcast, longer than the match latency. Each core asserts that no
        entry takes tag T after it passed token T.
-     - TBD
+     - ``core_readout`` assertion ``a_no_match_after_token`` in every test that
+       builds the matrix, ``column``, ``top_dr1``
    * - DR-2
      - A large hit at crossing t and a small one beside it at t+1. The small
        hit ends first, while the large hit's ToT is not yet written, so a rule
@@ -33,7 +34,7 @@ is not yet built, or that fails, also stands in the known-issues list.
      - hit loss
      - The move is decided in the crossing by which the later hit is known
        small and the earlier one known large, counting or not.
-     - TBD
+     - ``pixel_region`` (every ToT pair around the threshold), ``top_dr2``
    * - DR-3
      - At 500 crossings of latency a triggered entry still waiting for its
        token meets a new entry with the same 9-bit stamp, and stamp lookups
@@ -41,21 +42,24 @@ is not yet built, or that fails, also stands in the known-issues list.
      - data corruption
      - Match, expiry and association consider untriggered entries only, and
        the previous crossing's entry is tracked by index.
-     - TBD
+     - ``pixel_region`` (stamp reuse 512 crossings after an unread triggered
+       entry), ``top_dr3``
    * - DR-4
      - Records carry no column, so addresses cannot be delta coded and the
        duplicate check drops a real record at a column boundary.
      - data loss
      - The end-of-column FIFO writes the column index into every record. The
        duplicate compare uses column, core row and region.
-     - TBD
+     - ``merge_tree``, ``merge_tree_28``, ``merge_tree_56`` (equal core row and
+       region in adjacent columns)
    * - DR-5
      - With a short latency a low region is still counting when a higher one
        is readable, so records leave out of order and deltas go negative.
      - wrong addresses
      - The core emits strictly in region order and waits at the lowest tagged
        entry that is not readable.
-     - TBD
+     - ``column`` (long ToT in a low region, short in a higher one),
+       ``top_dr5``
    * - DR-6
      - A bit dropped inside a trigger's pattern symbol gives a rotation that is
        often another valid pattern, so the trigger fires for the wrong
@@ -64,7 +68,8 @@ is not yet built, or that fails, also stands in the known-issues list.
      - Type and data symbols alternate along every rotation cycle, so a slip
        gives an invalid or wrong-class symbol. An invalid frame aborts a partial
        command and a run of them drops lock.
-     - TBD
+     - ``cmd_decoder`` (drop and repeat at every bit of a trigger and a
+       register-write frame), ``top_cmd_slip``
    * - DR-7
      - Latency lowered from 400 to 100. The expiry stamp jumps, entries in the
        skipped range stay, and a later trigger with the same stamp tags a stale
@@ -72,7 +77,8 @@ is not yet built, or that fails, also stands in the known-issues list.
      - data corruption
      - A lowered latency sweeps the skipped stamps one per clock. A raised one
        pauses expiry until the window catches up.
-     - TBD
+     - ``trigger_manager`` (latency changes under traffic, expiry stamp
+       sequence), ``pixel_region`` (sweeps), ``top_dr7``
    * - DR-8
      - Event-order FIFO full and triggers coalesced, then ECR. The next trigger
        is counted into the same entry and numbered wrongly. BCR corrupts the
@@ -80,7 +86,8 @@ is not yet built, or that fails, also stands in the known-issues list.
      - data corruption
      - Run entries (first L1ID, first BCID, count) with every expanded event
        flagged. ECR and BCR close the open run.
-     - TBD
+     - ``trigger_manager`` (ECR and BCR with the FIFO full, all tags in
+       flight), ``top_dr8``, ``top_ecr_tags``
    * - DR-9
      - An upset in a column-head pointer skips a token, or a triggered entry
        sticks at counting. The event builder waits forever and every later
@@ -89,20 +96,22 @@ is not yet built, or that fails, also stands in the known-issues list.
      - Column-head pointers and core token state are triplicated. A core reads
        an entry flagged stale after ``STALE_WAIT`` crossings. A watchdog flags
        an event that does not close.
-     - TBD
+     - ``column`` (upsets in head pointers and token state, stale read),
+       ``trigger_manager`` and ``cmd_decoder`` (upsets), ``event_builder``
+       (watchdog)
    * - DR-10
      - A 64 x 64 matrix carries 1/42 of the chip's data, so link load, latency
        and the 1.5 times load would pass there untested.
      - target unmeasured
      - These targets run on the full-size periphery with a matrix model at the
        column interface.
-     - not built (known issue)
+     - ``make perf`` (``tb_perf_link``), not in CI
    * - R2-1
      - Association by index after the earlier entry was released and its slot
        reused: a small hit moves into an unrelated later crossing.
      - data corruption
      - Releasing an entry cuts every association link that points to it.
-     - TBD
+     - ``pixel_region`` (the reuse sequence of the case)
    * - R2-2
      - An upset clears the valid bit of a token in a column bus stage. That
        column then delivers the next tag while the others deliver T, the event
@@ -116,13 +125,15 @@ is not yet built, or that fails, also stands in the known-issues list.
      - upset unprotected
      - Each copy is a module kept through synthesis. ``make elab`` counts the
        copies after optimisation.
-     - TBD
+     - ``make elab`` (copies counted after flattening and optimisation).
+       The gate-level upset test is not built
    * - R2-4
      - The expiry sweep moves one stamp per clock while regions look once per
        crossing, so swept stamps are missed and stale hits take a later tag.
      - data corruption
      - Regions compare the expiry stamp on every clock.
-     - TBD
+     - ``pixel_region`` (latency reduction with entries at all eight sweep
+       phases), ``trigger_manager``
    * - R2-5
      - A slip inside a data symbol can give another valid data symbol, and the
        frame executes with the wrong tag or data before the next frame shows
@@ -131,4 +142,5 @@ is not yet built, or that fails, also stands in the known-issues list.
      - A frame executes only once the next frame's type symbol is valid.
        Otherwise it is dropped and counted. The delay is inside the expiry
        margin.
-     - TBD
+     - ``cmd_decoder`` (all 214 slips that turn a data symbol into another
+       valid one)

@@ -1,16 +1,69 @@
 Known issues
 ============
 
-Every missed target, failing test and feature not yet built is listed here
-with its reason. A failing test listed as ``- Test ``name``:`` runs in
-``make test`` and is reported, but does not fail the run.
+Every missed target, failing test, unmeasured figure and feature not yet built
+is listed here with its reason. A failing test listed as ``- Test ``name``:``
+runs in ``make test`` and is reported, but does not fail the run.
+
+Failing tests
+-------------
 
 Features not yet built
 ----------------------
 
-- The ``coverage``, ``formal`` and ``mutants`` make targets are not in CI yet.
-- ``make perf`` (the long statistics runs for inefficiency, buffer overflow
-  against the group-arrival loss model, link load and trigger latency) is not
-  built, so none of the four targets of the requirements has been measured.
-- ``make pnr`` and ``make synth`` are not built, so no timing, routing or
-  gate-level result exists.
+- ``make pnr`` and ``make synth`` do not exist. No synthesis, timing, routing
+  or gate-level result exists, so the 320 MHz timing of every unit is
+  unmeasured and the gate-level X check from reset is not run.
+- The ``coverage`` target does not exist, so line, branch and cover-point
+  coverage is unmeasured.
+- ``make formal`` runs the SymbiYosys proofs but is not part of CI.
+- ``make perf`` is not part of CI, because its runs take over an hour.
+- The gate-level upset test of the triplicated registers is not built. Only
+  ``make elab`` checks that the copies survive optimisation.
+
+Design weaknesses
+-----------------
+
+- One upset of a token in flight (a bus-stage valid bit, a column FIFO pointer
+  or a merge-node state) loses that token. The event then never closes
+  properly, its tag is not returned, and after ``NUM_TAGS`` further triggers
+  every event is empty until a chip reset. The watchdog flags the event but
+  does not recover. The token path outside the column heads and the core
+  token state is not triplicated.
+- The event-size limit of zero means no limit, but the trailer record count is
+  12 bits, so an event of 4096 or more records cannot be decoded.
+- The trigger manager drops a triggered crossing, with no L1ID, only when the
+  event-order FIFO is full and its open run holds 65535 events. The L1ID reset
+  of an ECR is deferred while the FIFO is full.
+- ECR with data value 1 is a rotation of the sync frame, so a stream of such
+  frames can lock a searching command decoder at a wrong alignment.
+
+Checks with reduced scope
+-------------------------
+
+- Verilator lints the periphery and the core at full size and the whole top at
+  2 x 2 cores only. Its run time grows by about ten seconds per core, so the
+  64 x 64 and full-size tops are linted by slang alone.
+- ``make elab`` reads ``omr_matrix`` and ``omr_top`` at 64 x 64 only. At full
+  size the per-pixel configuration port (1.7 million bits) takes Yosys over
+  7 GB and ten minutes to read. slang checks those two levels at full size.
+- Verilator builds of anything that holds the matrix are slow (about twelve
+  minutes for 8 x 8 cores on a loaded machine), so the top-level tests run short
+  scenarios.
+
+Targets
+-------
+
+All four targets were measured once by ``make perf`` benches, with these
+limits:
+
+- The inefficiency (0.0035 percent) comes from a statistical model of every
+  region buffer, not from the RTL, because the RTL matrix simulates too slowly
+  for 20,000 triggers.
+- The payload, latency and 1.5 times load figures come from the full-size RTL
+  periphery with a model of the matrix at the column interface. The model's
+  column delay was not calibrated against a 48-core RTL column.
+- Measured region overflow is below the loss model at every rate (by 6.5 to
+  22 percent). It is within the 25 percent target, but the cause of the bias is
+  not known and the 2.5 times point is close to the limit.
+- ``scripts/perf.sh`` has not been run end to end in one go.

@@ -8,7 +8,14 @@ results=$root/build/tests/results
 rm -rf "$results"
 mkdir -p "$results"
 known=$(grep -oP '^- Test ``\K[a-z0-9_]+' "$root/doc/known_issues.rst" 2>/dev/null || true)
-tests=${TESTS:-$(cd "$root/dv/tests" && ls -d */ | tr -d /)}
+# Top-level tests (top_*) build the whole 64 x 64 chip, about ten minutes each,
+# so they run in make test-top and not here.
+all_tests=$(cd "$root/dv/tests" && ls -d */ | tr -d /)
+if [ "${TOP_TESTS:-0}" = 1 ]; then
+  tests=${TESTS:-$(echo "$all_tests" | grep '^top_')}
+else
+  tests=${TESTS:-$(echo "$all_tests" | grep -v '^top_')}
+fi
 
 run_one() {
   local name=$1
