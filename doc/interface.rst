@@ -559,6 +559,21 @@ it takes records until the root token of that tag and closes the event.
 
 An empty or coalesced descriptor closes at once as a header and a trailer.
 
+- A record is compared with the record received just before it in the same
+  event, kept or dropped. Duplicate suppression comes first, and a duplicate
+  does not count towards ``event_limit``. The ``stale`` and ``tag_error`` flags
+  consider every record received.
+- The root token closes the event even when its tag differs.
+- ``duplicate`` pulses once per suppressed record, on consecutive clocks when
+  one beat holds two. ``truncated`` and ``watchdog`` pulse once per flagged
+  event.
+- The watchdog applies to tagged events only. Its count starts when the
+  descriptor is taken and the header is sent, and a crossing counts only when
+  the output was ready in all of its clocks.
+- An empty descriptor with a count above one, or with the coalesced flag, is a
+  run entry. A count of zero is taken as one.
+- The tag is released one clock after the trailer enters the output register.
+
 Blocks and event format
 -----------------------
 

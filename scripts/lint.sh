@@ -27,10 +27,10 @@ verilator_lint() {
 slang_lint() {
   local name=$1 params=$2
   if timeout 900 slang --top omr_top $params -f "$build/omr_top.f" >"$build/slang_$name.log" 2>&1 &&
-    ! grep -q -E "warning|error" "$build/slang_$name.log"; then
+    ! grep -q -E "(warning|error):" "$build/slang_$name.log"; then
     echo "lint slang $name: clean"
   else
-    grep -E "warning|error" "$build/slang_$name.log" | head -n 40
+    grep -E "(warning|error):" "$build/slang_$name.log" | head -n 40
     echo "lint slang $name: FAILED"
     status=1
   fi

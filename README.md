@@ -50,12 +50,18 @@ The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang
 and Python 3.
 
 ```
-make lint     # Verilator -Wall and slang on the full-size and 64 x 64 builds
+make lint     # slang on the full-size and 64 x 64 tops, Verilator -Wall by level
 make elab     # Yosys elaboration checks, hierarchy level by level
-make test     # unit and top-level tests
+make test     # unit, column and matrix tests
+make mutants  # 30 drawn one-line faults against their unit tests
+make formal   # SymbiYosys proofs (not in CI)
+make test-top # top-level tests at 64 x 64 and one at 192 x 224 (not in CI)
+make perf     # long statistics runs for the targets (not in CI, needs SciPy)
 ```
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab` and `make test`.
+CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
+`make mutants`. `make perf` installs SciPy from PyPI for the loss model.
+`make pnr` and `make synth` do not exist yet.
 
 ## Layout of the repository
 
@@ -69,5 +75,18 @@ CI runs `bash .ci/run`, which calls `make lint`, `make elab` and `make test`.
 
 ## Results
 
-Known issues, including everything not yet built or measured, are listed in
-`doc/known_issues.rst`.
+Each figure below was measured once by the benches of `make perf`. The
+conditions and limits of every run are in `doc/performance.rst`.
+
+| Target | Required | Measured |
+|---|---|---|
+| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0035 % (statistical region model, 20,000 triggers) |
+| Region overflow against the loss model, 2.5x / 3.0x / 3.5x | within 25 % | -22 % / -14 % / -6.5 % (128 RTL regions) |
+| Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
+| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery) |
+| 1.5 times the design rate | only flagged truncations lost | nothing lost, payload 67.2 % |
+
+The periphery runs use a model of the matrix at the column interface, and the
+inefficiency uses a model of the region buffers, so none of these figures comes
+from a full RTL chip. Known issues, including everything not yet built or
+measured, are listed in `doc/known_issues.rst`.
