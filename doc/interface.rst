@@ -503,7 +503,7 @@ Column interface
 ~~~~~~~~~~~~~~~~
 
 The boundary between ``omr_matrix`` and ``omr_periphery`` carries, per core
-column, a ``col_word_t`` with valid and ready, a per-crossing lost-hit count,
+column, a ``col_word_t`` with valid and ready, a lost-hit count per clock,
 the broadcast ``bcast_t`` from the periphery, and the pixel-configuration read
 response.
 
@@ -536,7 +536,9 @@ response.
      - ToT code per pixel, zero where not hit
 
 A word moves when valid and ready are both high on a clock edge. Valid, once
-high, stays high with stable data until the word moves.
+high, stays high with stable data until the word moves. The hits lost in one
+crossing arrive over up to ``CORE_ROWS + 1`` clocks, and the periphery adds
+every clock's count.
 
 Event builder
 -------------
@@ -916,7 +918,8 @@ injection enable of every pixel.
 
 Both complete within 64 clocks, less than the time of the shortest following
 register command, so pixel operations never overlap.
-With both ``PIX_CMD`` bits set, the read request follows the write request on
+A read of a pixel outside the matrix gets no response, so ``PIX_READ_DATA``
+stays cleared with its valid bit low. With both ``PIX_CMD`` bits set, the read request follows the write request on
 the next clock. ``PIX_READ_DATA`` is cleared on the clock the read request is
 sent, and every response loads it.
 
@@ -929,7 +932,8 @@ Calibration, hit-OR and ADC
   injection enable set.
 - ``hit_or_o[g]`` is high during crossing ``n+2`` when a pixel of group ``g`` with
   hit-OR enabled sampled one in crossing ``n``. Group ``g`` is
-  ``2*(row mod 2) + (col mod 2)``.
+  ``2*(row mod 2) + (col mod 2)``. The hit-OR takes the discriminator of every
+  pixel with hit-OR enabled, whether or not the pixel is enabled.
 - The ADC sequencer starts one conversion every ``adc_interval`` crossings on
   the next enabled channel in ascending order, wrapping. It drives
   ``adc_select_o`` and pulses ``adc_start_o`` for one clock. The result with
@@ -962,7 +966,8 @@ event builder and the register file, and the token state of the column heads
 and cores, is held in triplicated registers that are voted and scrubbed every
 cycle. Every correction outside the register file counts in ``SEU_LOGIC``. Data
 storage is not triplicated. The wrapper marks its three copies to be kept, so
-synthesis cannot merge them.
+synthesis cannot merge them. Token-state corrections in several cores or
+column heads in one clock count once.
 
 Internal interfaces
 -------------------

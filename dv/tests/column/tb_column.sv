@@ -23,14 +23,14 @@ module tb_column;
   } ready_e;
 
   typedef struct {
-    bit               used;
-    bit               triggered;
-    int unsigned      tag;
+    bit                used;
+    bit                triggered;
+    int unsigned       tag;
     logic [PIXELS-1:0] hit_map;
-    tot_t             tot_final;
-    tot_t             tot_partial;  // codes held while a pixel still counts
-    longint           ready_at;
-    ready_e           kind;
+    tot_t              tot_final;
+    tot_t              tot_partial;  // codes held while a pixel still counts
+    longint            ready_at;
+    ready_e            kind;
   } entry_t;
 
   typedef struct {
@@ -78,29 +78,29 @@ module tb_column;
   assign core_strobe = rst_n && (phase == PHASES - 1);
 
   // DESIGN UNDER TEST: HEAD AND ONE STAGE PER CORE
-  logic             col_ready = 1'b0;
-  logic      [CORE_ROWS:0] bus_valid;
-  col_word_t [CORE_ROWS:0] bus_word;
-  logic      [CORE_ROWS:0] bus_ready;
-  logic                    head_seu;
-  logic      [CORE_ROWS-1:0] core_seu;
+  logic                                               col_ready = 1'b0;
+  logic      [  CORE_ROWS:0]                          bus_valid;
+  col_word_t [  CORE_ROWS:0]                          bus_word;
+  logic      [  CORE_ROWS:0]                          bus_ready;
+  logic                                               head_seu;
+  logic      [CORE_ROWS-1:0]                          core_seu;
 
-  logic [CORE_ROWS-1:0][TAG_W-1:0]               read_tag;
-  logic [CORE_ROWS-1:0]                          read_active;
-  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_tagged;
-  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_readable;
-  logic [CORE_ROWS-1:0][REGIONS-1:0][PIXELS-1:0] m_hit_map;
-  tot_t [CORE_ROWS-1:0][REGIONS-1:0]             m_tot;
-  logic [CORE_ROWS-1:0][REGIONS-1:0]             read;
-  logic [CORE_ROWS-1:0][REGIONS-1:0]             m_match;
-  logic [CORE_ROWS-1:0][REGIONS-1:0][TAG_W-1:0]  m_match_tag;
-  logic [CORE_ROWS-1:0]                          hold;
-  logic [CORE_ROWS-1:0]                          token_valid;
-  logic [CORE_ROWS-1:0][TAG_W-1:0]               token_tag;
-  logic [CORE_ROWS-1:0]                          token_take;
-  logic [CORE_ROWS-1:0]                          own_valid;
-  col_word_t [CORE_ROWS-1:0]                     own_word;
-  logic [CORE_ROWS-1:0]                          own_ready;
+  logic      [CORE_ROWS-1:0][  TAG_W-1:0]             read_tag;
+  logic      [CORE_ROWS-1:0]                          read_active;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0]             m_tagged;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0]             m_readable;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0][PIXELS-1:0] m_hit_map;
+  tot_t      [CORE_ROWS-1:0][REGIONS-1:0]             m_tot;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0]             read;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0]             m_match;
+  logic      [CORE_ROWS-1:0][REGIONS-1:0][ TAG_W-1:0] m_match_tag;
+  logic      [CORE_ROWS-1:0]                          hold;
+  logic      [CORE_ROWS-1:0]                          token_valid;
+  logic      [CORE_ROWS-1:0][  TAG_W-1:0]             token_tag;
+  logic      [CORE_ROWS-1:0]                          token_take;
+  logic      [CORE_ROWS-1:0]                          own_valid;
+  col_word_t [CORE_ROWS-1:0]                          own_word;
+  logic      [CORE_ROWS-1:0]                          own_ready;
 
   omr_column_head #(
       .NUM_TAGS(NUM_TAGS)
@@ -211,14 +211,14 @@ module tb_column;
     for (int row = 0; row < CORE_ROWS; row++) begin
       for (int region = 0; region < REGIONS; region++) begin
         int slot;
-        slot = read_active[row] ? find_tagged(row, region, read_tag[row]) : -1;
+        slot                    = read_active[row] ? find_tagged(row, region, read_tag[row]) : -1;
         m_tagged[row][region]   = slot >= 0;
         m_readable[row][region] = 1'b0;
         m_hit_map[row][region]  = '0;
         m_tot[row][region]      = '0;
         if (slot >= 0) begin
           m_readable[row][region] = cycle >= entry[row][region][slot].ready_at;
-          m_hit_map[row][region]  = entry[row][region][slot].hit_map;
+          m_hit_map[row][region] = entry[row][region][slot].hit_map;
           m_tot[row][region] = m_readable[row][region] ? entry[row][region][slot].tot_final :
               entry[row][region][slot].tot_partial;
         end
@@ -245,9 +245,9 @@ module tb_column;
 
   // Releases and the stale-wait measurement. The target is taken before this
   // edge's releases, as the readout saw it during the clock.
-  longint      wait_start[CORE_ROWS];
-  int          wait_region[CORE_ROWS];
-  bit          stale_seen[CORE_ROWS];
+  longint      wait_start      [CORE_ROWS];
+  int          wait_region     [CORE_ROWS];
+  bit          stale_seen      [CORE_ROWS];
   int unsigned stale_timed = 0;
 
   always @(posedge clk) begin
@@ -282,7 +282,8 @@ module tb_column;
             int slot;
             slot = find_tagged(row, region, read_tag[row]);
             check(read_active[row] && slot >= 0, $sformatf(
-                  "row %0d read region %0d without an entry tagged %0d", row, region, read_tag[row]));
+                  "row %0d read region %0d without an entry tagged %0d", row, region, read_tag[row]
+                  ));
             if (slot >= 0) begin
               entry[row][region][slot].used = 1'b0;
               released++;
@@ -295,12 +296,12 @@ module tb_column;
   end
 
   // EXPECTED COLUMN OUTPUT
-  col_word_t   expected[$];
-  int unsigned free_tags[$];
-  longint      broadcast_at[NUM_TAGS];
+  col_word_t   expected       [        $];
+  int unsigned free_tags      [        $];
+  longint      broadcast_at   [ NUM_TAGS];
   int unsigned in_flight = 0;
-  int unsigned absorbed[CORE_ROWS][$];  // tags in the order each core took them
-  int unsigned broadcast_order[$];
+  int unsigned absorbed       [CORE_ROWS] [$];  // tags in the order each core took them
+  int unsigned broadcast_order[        $];
 
   function automatic col_word_t record_word(int unsigned row, int unsigned region, entry_t item);
     col_word_t word;
@@ -364,7 +365,7 @@ module tb_column;
           end
           entry[row][region][slot] = random_entry(tag, kind, issue);
           scheduled.push_back('{at: issue + $urandom_range(0, TOKEN_DELAY - 1), row: row,
-                                region: region, slot: slot});
+                              region: region, slot: slot});
           expected.push_back(record_word(row, region, entry[row][region][slot]));
         end
       end
@@ -380,8 +381,8 @@ module tb_column;
   endtask
 
   // A directed event: given regions of one core with given readiness.
-  task automatic broadcast_directed(int unsigned tag, int unsigned row,
-                                    int unsigned regions[$], ready_e kinds[$]);
+  task automatic broadcast_directed(int unsigned tag, int unsigned row, int unsigned regions[$],
+                                    ready_e kinds[$]);
     longint issue;
     @(negedge clk);
     issue = cycle + 1;
@@ -423,13 +424,13 @@ module tb_column;
   endtask
 
   // COLUMN OUTPUT MONITOR
-  col_word_t held_word;
-  bit        held = 1'b0;
+  col_word_t   held_word;
+  bit          held = 1'b0;
   int unsigned words_seen = 0;
   int unsigned tokens_seen = 0;
   int unsigned stale_seen_out = 0;
-  longint    last_record_at[CORE_ROWS];
-  bit        throughput_phase = 1'b0;
+  longint      last_record_at          [CORE_ROWS];
+  bit          throughput_phase = 1'b0;
   int unsigned back_to_back = 0;
 
   always @(posedge clk) begin
@@ -475,8 +476,8 @@ module tb_column;
       if (bus_valid[0]) begin
         longint since;
         since = cycle - broadcast_at[bus_word[0].tag];
-        check(since >= TOKEN_DELAY, $sformatf("token %0d offered %0d clocks after its broadcast",
-                                             bus_word[0].tag, since));
+        check(since >= TOKEN_DELAY, $sformatf(
+              "token %0d offered %0d clocks after its broadcast", bus_word[0].tag, since));
         head_tokens += bus_ready[0];
       end
       for (int row = 0; row < CORE_ROWS; row++) begin
@@ -512,11 +513,14 @@ module tb_column;
   task automatic upset_core(int unsigned row, int unsigned bit_index);
     @(negedge clk);
     case (row)
-      0: g_row[0].u_readout.u_state.u_copy_b.value_q[bit_index] =
+      0:
+      g_row[0].u_readout.u_state.u_copy_b.value_q[bit_index] =
           !g_row[0].u_readout.u_state.u_copy_b.value_q[bit_index];
-      1: g_row[1].u_readout.u_state.u_copy_a.value_q[bit_index] =
+      1:
+      g_row[1].u_readout.u_state.u_copy_a.value_q[bit_index] =
           !g_row[1].u_readout.u_state.u_copy_a.value_q[bit_index];
-      default: g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index] =
+      default:
+      g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index] =
           !g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index];
     endcase
     upsets++;
@@ -579,13 +583,20 @@ module tb_column;
   task automatic check_service();
     for (int row = 0; row < CORE_ROWS; row++) begin
       check(absorbed[row].size() == broadcast_order.size(), $sformatf(
-            "core %0d took %0d tokens for %0d broadcasts", row, absorbed[row].size(),
-            broadcast_order.size()));
+            "core %0d took %0d tokens for %0d broadcasts",
+            row,
+            absorbed[row].size(),
+            broadcast_order.size()
+            ));
       foreach (absorbed[row][index]) begin
         if (index < broadcast_order.size()) begin
           check(absorbed[row][index] == broadcast_order[index], $sformatf(
-                "core %0d took token %0d as its %0dth, expected %0d", row, absorbed[row][index],
-                index, broadcast_order[index]));
+                "core %0d took token %0d as its %0dth, expected %0d",
+                row,
+                absorbed[row][index],
+                index,
+                broadcast_order[index]
+                ));
         end
       end
     end
@@ -632,8 +643,8 @@ module tb_column;
     broadcast_directed(tag, 1, '{9, 2}, '{READY_EARLY, READY_LATE});
     drain(4000);
     wait_tag_and_crossing(tag);
-    broadcast_directed(tag, CORE_ROWS - 1, '{15, 9, 2, 0}, '{READY_EARLY, READY_EARLY,
-                                                               READY_LATE, READY_EARLY});
+    broadcast_directed(tag, CORE_ROWS - 1, '{15, 9, 2, 0},
+                       '{READY_EARLY, READY_EARLY, READY_LATE, READY_EARLY});
     drain(4000);
 
     // Throughput: one core with every region readable, column never stalled.
@@ -641,14 +652,30 @@ module tb_column;
     back_to_back = 0;
     wait_tag_and_crossing(tag);
     broadcast_directed(tag, 2, '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15},
-                       '{READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
-                         READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
-                         READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY,
-                         READY_EARLY});
+                       '{
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY,
+                           READY_EARLY
+                       });
     drain(4000);
     check(back_to_back == REGIONS - 1, $sformatf(
-          "records of one core left on %0d consecutive clocks, expected %0d", back_to_back,
-          REGIONS - 1));
+          "records of one core left on %0d consecutive clocks, expected %0d",
+          back_to_back,
+          REGIONS - 1
+          ));
     throughput_phase = 1'b0;
 
     // Stale path: stuck entries in several cores.
@@ -702,8 +729,8 @@ module tb_column;
     drain(80000);
     check_service();
 
-    check(corrections == upsets, $sformatf("%0d corrections reported for %0d upsets", corrections,
-                                           upsets));
+    check(corrections == upsets, $sformatf(
+          "%0d corrections reported for %0d upsets", corrections, upsets));
     check(released == words_seen - tokens_seen, $sformatf(
           "%0d entries released for %0d records", released, words_seen - tokens_seen));
     for (int row = 0; row < CORE_ROWS; row++) begin

@@ -56,16 +56,16 @@ module tb_column_cores;
   end
 
   // DESIGN UNDER TEST
-  bcast_t                                        bcast;
-  logic          [PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator;
-  pixel_analog_t [PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]             hit_or;
-  logic                                          col_valid;
-  col_word_t                                     col_word;
-  logic                                          col_ready;
-  logic          [LOSS_W-1:0]                    col_lost;
-  pixcfg_rsp_t                                   pixcfg_rsp;
-  logic                                          seu;
+  bcast_t                                           bcast;
+  logic          [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator;
+  pixel_analog_t [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
+  logic          [HIT_OR_GROUPS-1:0]                hit_or;
+  logic                                             col_valid;
+  col_word_t                                        col_word;
+  logic                                             col_ready;
+  logic          [       LOSS_W-1:0]                col_lost;
+  pixcfg_rsp_t                                      pixcfg_rsp;
+  logic                                             seu;
 
   omr_column #(
       .CORE_ROWS   (CORE_ROWS),
@@ -104,25 +104,25 @@ module tb_column_cores;
   endfunction
 
   // MODEL STATE
-  pixel_cfg_t  cfg[PIXEL_ROWS][CORE_SIZE];
+  pixel_cfg_t cfg[PIXEL_ROWS][CORE_SIZE];
   int unsigned remaining[PIXEL_ROWS][CORE_SIZE];  // samples still high after this one
-  bit          sample_now[PIXEL_ROWS][CORE_SIZE];
-  bit          sample_before[PIXEL_ROWS][CORE_SIZE];
+  bit sample_now[PIXEL_ROWS][CORE_SIZE];
+  bit sample_before[PIXEL_ROWS][CORE_SIZE];
   logic [TOT_W-1:0] pending_code[PIXEL_ROWS][CORE_SIZE];  // code of the pulse being started
 
   logic [PIXELS-1:0] hit_map[HISTORY][CORE_ROWS][REGIONS];
-  tot_t              hit_tot[HISTORY][CORE_ROWS][REGIONS];
-  bit                triggered[HISTORY];
+  tot_t hit_tot[HISTORY][CORE_ROWS][REGIONS];
+  bit triggered[HISTORY];
   logic [HIT_OR_GROUPS-1:0] hit_or_expected[HISTORY];
-  int                occupancy[CORE_ROWS][REGIONS];
+  int occupancy[CORE_ROWS][REGIONS];
 
-  col_word_t   expected[$];
+  col_word_t expected[$];
   int unsigned free_tags[$];
   int unsigned broadcast_order[$];
   int unsigned lost_expected = 0;
   int unsigned lost_seen = 0;
-  longint      planned_crossing = 0;
-  longint      first_crossing = 1;  // earliest crossing a trigger may name
+  longint planned_crossing = 0;
+  longint first_crossing = 1;  // earliest crossing a trigger may name
 
   // Pulses requested by directed cases: crossing, pixel and length.
   typedef struct {
@@ -132,15 +132,15 @@ module tb_column_cores;
     int unsigned length;
   } pulse_t;
 
-  pulse_t forced[$];
+  pulse_t                  forced                                                           [$];
 
   // Traffic knobs
-  int unsigned density = 0;  // percent of regions with a new pulse per crossing
-  int unsigned trigger_percent = 0;
-  int unsigned ready_percent = 100;
-  bit          random_pulses = 1'b0;
-  bit          expiry_on = 1'b1;
-  logic [TOT_W-1:0] tot_limit = '0;
+  int unsigned             density = 0;  // percent of regions with a new pulse per crossing
+  int unsigned             trigger_percent = 0;
+  int unsigned             ready_percent = 100;
+  bit                      random_pulses = 1'b0;
+  bit                      expiry_on = 1'b1;
+  logic        [TOT_W-1:0] tot_limit = '0;
 
   function automatic logic [TOT_W-1:0] code_of(int unsigned length);
     int unsigned limit;
@@ -168,9 +168,9 @@ module tb_column_cores;
 
   // TRIGGERS
   typedef struct {
-    longint      crossing;  // region crossing in which the broadcast arrives
+    longint             crossing;  // region crossing in which the broadcast arrives
     logic [STAMP_W-1:0] stamp;
-    int unsigned tag;
+    int unsigned        tag;
   } trigger_t;
 
   trigger_t trigger_queue[$];
@@ -248,16 +248,17 @@ module tb_column_cores;
     if (random_pulses) begin
       for (int row = 0; row < CORE_ROWS; row++) begin
         for (int region = 0; region < REGIONS; region++) begin
-          if ($urandom_range(0, 99) < density && occupancy[row][region] <= int'(BUFFER_DEPTH) - 2)
-          begin
+          if ($urandom_range(
+                  0, 99
+              ) < density && occupancy[row][region] <= int'(BUFFER_DEPTH) - 2) begin
             for (int pixel = 0; pixel < PIXELS; pixel++) begin
               int unsigned prow;
               int unsigned pcol;
               prow = CORE_SIZE * row + 2 * (region / 4) + pixel / 2;
               pcol = 2 * (region % 4) + pixel % 2;
               if ($urandom_range(0, 1) && can_start(prow, pcol)) begin
-                start_pulse(prow, pcol, ($urandom_range(0, 9) == 0) ? $urandom_range(13, 18) :
-                                        $urandom_range(1, 8));
+                start_pulse(prow, pcol, ($urandom_range(0, 9) == 0) ? $urandom_range(13, 18
+                            ) : $urandom_range(1, 8));
               end
             end
           end
@@ -438,7 +439,7 @@ module tb_column_cores;
   // COLUMN OUTPUT
   int unsigned words_seen = 0;
   int unsigned tokens_seen = 0;
-  longint      record_seen_at[CORE_ROWS][REGIONS];
+  longint      record_seen_at  [CORE_ROWS][REGIONS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -448,8 +449,8 @@ module tb_column_cores;
         if (expected.size() == 0) begin
           fail($sformatf("unexpected column word %p", col_word));
         end else begin
-          check(col_word == expected[0], $sformatf("column word %p, expected %p", col_word,
-                                                   expected[0]));
+          check(col_word == expected[0], $sformatf(
+                "column word %p, expected %p", col_word, expected[0]));
           void'(expected.pop_front());
         end
         if (col_word.token) begin
@@ -473,16 +474,16 @@ module tb_column_cores;
       x = (clock_count - ORIGIN) / PHASES - 1;
       if (x >= 1 && x <= planned_crossing) begin
         check(hit_or == hit_or_expected[x%HISTORY], $sformatf(
-              "column hit-OR %b in crossing %0d, expected %b", hit_or, x,
-              hit_or_expected[x%HISTORY]));
+              "column hit-OR %b in crossing %0d, expected %b", hit_or, x, hit_or_expected[x%HISTORY]
+              ));
         hit_or_checked++;
       end
     end
   end
 
   // SERVICE ORDER AND TOKEN DELAY
-  int unsigned absorbed[CORE_ROWS][$];
-  longint      head_push_at[MAX_TAGS];
+  int unsigned absorbed    [CORE_ROWS] [$];
+  longint      head_push_at[ MAX_TAGS];
 
   for (genvar row = 0; row < CORE_ROWS; row++) begin : g_probe
     always @(posedge clk) begin
@@ -499,9 +500,11 @@ module tb_column_cores;
       end
       if (u_column.u_head.token_valid_o) begin
         check(clock_count - head_push_at[u_column.u_head.token_word_o.tag] >= longint'(TOKEN_DELAY),
-              $sformatf("token %0d offered %0d clocks after its broadcast reached the head",
-                        u_column.u_head.token_word_o.tag,
-                        clock_count - head_push_at[u_column.u_head.token_word_o.tag]));
+              $sformatf(
+              "token %0d offered %0d clocks after its broadcast reached the head",
+              u_column.u_head.token_word_o.tag,
+              clock_count - head_push_at[u_column.u_head.token_word_o.tag]
+              ));
       end
     end
   end
@@ -509,13 +512,20 @@ module tb_column_cores;
   task automatic check_service();
     for (int row = 0; row < CORE_ROWS; row++) begin
       check(absorbed[row].size() == broadcast_order.size(), $sformatf(
-            "core %0d took %0d tokens for %0d broadcasts", row, absorbed[row].size(),
-            broadcast_order.size()));
+            "core %0d took %0d tokens for %0d broadcasts",
+            row,
+            absorbed[row].size(),
+            broadcast_order.size()
+            ));
       foreach (absorbed[row][index]) begin
         if (index < broadcast_order.size()) begin
           check(absorbed[row][index] == broadcast_order[index], $sformatf(
-                "core %0d took token %0d as number %0d, expected %0d", row, absorbed[row][index],
-                index, broadcast_order[index]));
+                "core %0d took token %0d as number %0d, expected %0d",
+                row,
+                absorbed[row][index],
+                index,
+                broadcast_order[index]
+                ));
         end
       end
     end
@@ -550,11 +560,14 @@ module tb_column_cores;
   task automatic upset_core(int unsigned row, int unsigned position);
     @(negedge clk);
     case (row)
-      0: u_column.g_core[0].u_core.u_readout.u_state.u_copy_b.value_q[position] =
+      0:
+      u_column.g_core[0].u_core.u_readout.u_state.u_copy_b.value_q[position] =
           !u_column.g_core[0].u_core.u_readout.u_state.u_copy_b.value_q[position];
-      1: u_column.g_core[1].u_core.u_readout.u_state.u_copy_c.value_q[position] =
+      1:
+      u_column.g_core[1].u_core.u_readout.u_state.u_copy_c.value_q[position] =
           !u_column.g_core[1].u_core.u_readout.u_state.u_copy_c.value_q[position];
-      default: u_column.g_core[CORE_ROWS-1].u_core.u_readout.u_state.u_copy_a.value_q[position] =
+      default:
+      u_column.g_core[CORE_ROWS-1].u_core.u_readout.u_state.u_copy_a.value_q[position] =
           !u_column.g_core[CORE_ROWS-1].u_core.u_readout.u_state.u_copy_a.value_q[position];
     endcase
     upsets++;
@@ -586,7 +599,7 @@ module tb_column_cores;
     ready_percent = ready;
     random_pulses = 1'b1;
     wait_crossings(crossings);
-    random_pulses = 1'b0;
+    random_pulses   = 1'b0;
     trigger_percent = 0;
     wait_crossings(EXPIRY + 20);
     ready_percent = 100;
@@ -594,10 +607,10 @@ module tb_column_cores;
   endtask
 
   initial begin
-    longint     at;
-    longint     x;
+    longint      at;
+    longint      x;
     int unsigned lost_before;
-    pixel_cfg_t data;
+    pixel_cfg_t  data;
 
     for (int row = 0; row < PIXEL_ROWS; row++) begin
       for (int col = 0; col < CORE_SIZE; col++) begin
@@ -662,8 +675,9 @@ module tb_column_cores;
       pixcfg(at, PIXCFG_WRITE, row, 0, '1, '1, data);
       at++;
       data.enable = 1'b0;
-      pixcfg(at, PIXCFG_WRITE, row, 0, CORE_SIZE'($urandom) & CORE_SIZE'($urandom) &
-             CORE_SIZE'($urandom), PIXEL_CFG_W'(1) << 9, data);
+      pixcfg(at, PIXCFG_WRITE, row, 0,
+             CORE_SIZE'($urandom) & CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
+             PIXEL_CFG_W'(1) << 9, data);
       at++;
       data.hit_or_en = 1'b1;
       pixcfg(at, PIXCFG_WRITE, row, 0, CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
@@ -673,7 +687,7 @@ module tb_column_cores;
     while (commands.size() != 0) @(negedge clk);
     repeat (2 * LATENCY + 4) @(negedge clk);
     check_analog();
-    first_crossing = crossing_now() + 2;
+    first_crossing  = crossing_now() + 2;
 
     // Tokens back to back: a trigger in every crossing and no hits
     trigger_percent = 100;
@@ -687,7 +701,7 @@ module tb_column_cores;
     density = 3;
     random_pulses = 1'b1;
     wait_crossings(3 * NUM_TAGS);
-    random_pulses = 1'b0;
+    random_pulses   = 1'b0;
     trigger_percent = 0;
     wait_crossings(4);
     ready_percent = 100;
@@ -711,8 +725,8 @@ module tb_column_cores;
         upset_core(2, CORE_DONE + 3);
       end
     join
-    check(lost_seen == 0, $sformatf("%0d hits lost in traffic that never fills a region",
-                                    lost_seen));
+    check(lost_seen == 0, $sformatf("%0d hits lost in traffic that never fills a region", lost_seen
+          ));
 
     // Every pixel enabled for the directed cases
     at = clock_count + 2;
@@ -756,16 +770,16 @@ module tb_column_cores;
     while (planned_crossing < x + BUFFER_DEPTH + 6) @(negedge clk);
     wait_crossings(EXPIRY + 4);
     check(lost_expected > lost_before, "the overflow case lost nothing in the model");
-    check(lost_seen == lost_expected, $sformatf("%0d lost hits counted, expected %0d", lost_seen,
-                                                lost_expected));
+    check(lost_seen == lost_expected, $sformatf(
+          "%0d lost hits counted, expected %0d", lost_seen, lost_expected));
 
     // Traffic again after the overflow, with heavier back-pressure
     random_phase(CROSSINGS / 2, 6, 50, 40);
     check_service();
-    check(lost_seen == lost_expected, $sformatf("%0d lost hits counted, expected %0d", lost_seen,
-                                                lost_expected));
-    check(corrections == upsets, $sformatf("%0d corrections reported for %0d upsets", corrections,
-                                           upsets));
+    check(lost_seen == lost_expected, $sformatf(
+          "%0d lost hits counted, expected %0d", lost_seen, lost_expected));
+    check(corrections == upsets, $sformatf(
+          "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
     $display("column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",

@@ -6,21 +6,21 @@ module omr_pixel_region
 #(
     parameter int unsigned BUFFER_DEPTH = 8
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  bcast_t                                  bcast_i,
-    input  logic [PIXELS_PER_REGION-1:0]            discriminator_i,
-    input  logic [PIXELS_PER_REGION-1:0]            enable_i,
-    input  logic [            TAG_W-1:0]            read_tag_i,
-    input  logic                                    read_active_i,
-    output logic                                    tagged_o,
-    output logic                                    readable_o,
-    output logic [PIXELS_PER_REGION-1:0]            hit_map_o,
-    output logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot_o,
-    input  logic                                    read_i,
-    output logic [                  2:0]            lost_o,
-    output logic                                    match_o,
-    output logic [            TAG_W-1:0]            match_tag_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  bcast_t                                    bcast_i,
+    input  logic   [PIXELS_PER_REGION-1:0]            discriminator_i,
+    input  logic   [PIXELS_PER_REGION-1:0]            enable_i,
+    input  logic   [            TAG_W-1:0]            read_tag_i,
+    input  logic                                      read_active_i,
+    output logic                                      tagged_o,
+    output logic                                      readable_o,
+    output logic   [PIXELS_PER_REGION-1:0]            hit_map_o,
+    output logic   [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot_o,
+    input  logic                                      read_i,
+    output logic   [                  2:0]            lost_o,
+    output logic                                      match_o,
+    output logic   [            TAG_W-1:0]            match_tag_o
 );
 
   logic [PIXELS_PER_REGION-1:0] sample;

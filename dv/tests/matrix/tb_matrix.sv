@@ -70,16 +70,16 @@ module tb_matrix;
   end
 
   // DESIGN UNDER TEST
-  bcast_t                                         bcast;
-  logic          [PIXEL_ROWS-1:0][PIXEL_COLS-1:0] discriminator;
-  pixel_analog_t [PIXEL_ROWS-1:0][PIXEL_COLS-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]              hit_or;
-  logic          [CORE_COLS-1:0]                  col_valid;
-  col_word_t     [CORE_COLS-1:0]                  col_word;
-  logic          [CORE_COLS-1:0]                  col_ready;
-  logic          [CORE_COLS-1:0][LOSS_W-1:0]      col_lost;
-  pixcfg_rsp_t                                    pixcfg_rsp;
-  logic                                           seu;
+  bcast_t                                            bcast;
+  logic          [   PIXEL_ROWS-1:0][PIXEL_COLS-1:0] discriminator;
+  pixel_analog_t [   PIXEL_ROWS-1:0][PIXEL_COLS-1:0] pixel_analog;
+  logic          [HIT_OR_GROUPS-1:0]                 hit_or;
+  logic          [    CORE_COLS-1:0]                 col_valid;
+  col_word_t     [    CORE_COLS-1:0]                 col_word;
+  logic          [    CORE_COLS-1:0]                 col_ready;
+  logic          [    CORE_COLS-1:0][    LOSS_W-1:0] col_lost;
+  pixcfg_rsp_t                                       pixcfg_rsp;
+  logic                                              seu;
 
   omr_matrix #(
       .CORE_ROWS   (CORE_ROWS),
@@ -120,32 +120,32 @@ module tb_matrix;
   endfunction
 
   // MODEL STATE
-  pixel_cfg_t        cfg[PIXEL_ROWS][PIXEL_COLS];
-  int unsigned       remaining[PIXEL_ROWS][PIXEL_COLS];  // samples still high
-  bit                sample_now[PIXEL_ROWS][PIXEL_COLS];
-  logic [TOT_W-1:0]  pending_code[PIXEL_ROWS][PIXEL_COLS];
+  pixel_cfg_t cfg[PIXEL_ROWS][PIXEL_COLS];
+  int unsigned remaining[PIXEL_ROWS][PIXEL_COLS];  // samples still high
+  bit sample_now[PIXEL_ROWS][PIXEL_COLS];
+  logic [TOT_W-1:0] pending_code[PIXEL_ROWS][PIXEL_COLS];
   logic [PIXELS-1:0] hit_map[HISTORY][CORE_COLS][CORE_ROWS][REGIONS];
-  tot_t              hit_tot[HISTORY][CORE_COLS][CORE_ROWS][REGIONS];
-  bit                triggered[HISTORY];
+  tot_t hit_tot[HISTORY][CORE_COLS][CORE_ROWS][REGIONS];
+  bit triggered[HISTORY];
   logic [HIT_OR_GROUPS-1:0] hit_or_expected[HISTORY];
-  int                occupancy[CORE_COLS][CORE_ROWS][REGIONS];
+  int occupancy[CORE_COLS][CORE_ROWS][REGIONS];
 
-  col_word_t   expected[CORE_COLS][$];
+  col_word_t expected[CORE_COLS][$];
   int unsigned free_tags[$];
   int unsigned lost_expected[CORE_COLS];
   int unsigned lost_seen[CORE_COLS];
-  longint      planned_crossing = 0;
-  longint      first_crossing = 1;
-  pulse_t      forced[$];
-  trigger_t    trigger_queue[$];
-  command_t    commands[$];
+  longint planned_crossing = 0;
+  longint first_crossing = 1;
+  pulse_t forced[$];
+  trigger_t trigger_queue[$];
+  command_t commands[$];
 
   // Traffic knobs
   int unsigned density = 0;  // per mille of regions with a new pulse per crossing
   int unsigned trigger_percent = 0;
   int unsigned ready_percent = 100;
   int unsigned noise_percent = 0;  // discriminator noise for the hit-OR phase
-  bit          random_pulses = 1'b0;
+  bit random_pulses = 1'b0;
 
   function automatic logic [TOT_W-1:0] code_of(int unsigned length);
     return (length < 15) ? TOT_W'(length) : TOT_OVERFLOW;
@@ -229,8 +229,10 @@ module tb_matrix;
       for (int column = 0; column < CORE_COLS; column++) begin
         for (int row = 0; row < CORE_ROWS; row++) begin
           for (int region = 0; region < REGIONS; region++) begin
-            if ($urandom_range(0, 999) < density &&
-                (MODEL_DEPTH == 0 || occupancy[column][row][region] <= int'(MODEL_DEPTH) - 2)) begin
+            if ($urandom_range(
+                    0, 999
+                ) < density && (MODEL_DEPTH == 0 ||
+                                occupancy[column][row][region] <= int'(MODEL_DEPTH) - 2)) begin
               for (int pixel = 0; pixel < PIXELS; pixel++) begin
                 int unsigned prow;
                 int unsigned pcol;
@@ -256,8 +258,9 @@ module tb_matrix;
           remaining[row][col]--;
         end
         // Noise only on pixels the regions ignore
-        if (!cfg[row][col].enable && remaining[row][col] == 0 &&
-            $urandom_range(0, 99) < noise_percent) begin
+        if (!cfg[row][col].enable && remaining[row][col] == 0 && $urandom_range(
+                0, 99
+            ) < noise_percent) begin
           sample_now[row][col] = 1'b1;
         end
         if (starting && cfg[row][col].enable) begin
@@ -306,7 +309,7 @@ module tb_matrix;
     longint next;
     longint arrival;
 
-    next = clock_count;
+    next  = clock_count;
     // Like the periphery, the driver sends nothing until well after reset.
     bcast = '0;
     if (next >= ORIGIN - 2 * PHASES) begin
@@ -360,7 +363,7 @@ module tb_matrix;
   end
 
   // BROADCAST LATENCY AT EVERY CORE AND COLUMN HEAD
-  bcast_t      sent[longint];
+  bcast_t      sent                [longint];
   int unsigned latency_checked = 0;
 
   function automatic bcast_t column_view(bcast_t word, int unsigned column);
@@ -388,10 +391,13 @@ module tb_matrix;
     for (genvar row = 0; row < CORE_ROWS; row++) begin : g_core_probe
       always @(posedge clk) begin
         if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
-          check(u_matrix.g_column[column].u_column.g_core[row].u_core.bcast_q ==
-                column_view(sent[clock_count-BCAST_LATENCY], column), $sformatf(
-                "core (%0d, %0d) broadcast differs from bcast_i %0d clocks earlier", row, column,
-                BCAST_LATENCY));
+          check(u_matrix.g_column[column].u_column.g_core[row].u_core.bcast_q == column_view(
+                sent[clock_count-BCAST_LATENCY], column), $sformatf(
+                "core (%0d, %0d) broadcast differs from bcast_i %0d clocks earlier",
+                row,
+                column,
+                BCAST_LATENCY
+                ));
           latency_checked++;
         end
       end
@@ -399,18 +405,20 @@ module tb_matrix;
 
     always @(posedge clk) begin
       if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
-        check(u_matrix.g_column[column].u_column.u_head.trig_valid_q ==
+        check(
+            u_matrix.g_column[column].u_column.u_head.trig_valid_q ==
               sent[clock_count-BCAST_LATENCY].trig_valid && (!sent[clock_count-BCAST_LATENCY]
               .trig_valid || u_matrix.g_column[column].u_column.u_head.trig_tag_q ==
-              sent[clock_count-BCAST_LATENCY].trig_tag), $sformatf(
-              "column head %0d trigger differs from bcast_i %0d clocks earlier", column,
-              BCAST_LATENCY));
+              sent[clock_count-BCAST_LATENCY].trig_tag),
+            $sformatf(
+            "column head %0d trigger differs from bcast_i %0d clocks earlier", column, BCAST_LATENCY
+            ));
       end
     end
   end
 
   // PIXEL CONFIGURATION MODEL
-  response_t   responses[$];
+  response_t responses[$];
   int unsigned reads_checked = 0;
   int unsigned reads_unanswerable = 0;
 
@@ -495,8 +503,12 @@ module tb_matrix;
       x = (clock_count - ORIGIN - 1) / PHASES - 1;
       if (x >= 1 && x <= planned_crossing) begin
         check(hit_or == hit_or_expected[x%HISTORY], $sformatf(
-              "hit-OR %b in crossing %0d, expected %b from crossing %0d", hit_or, x + 2,
-              hit_or_expected[x%HISTORY], x));
+              "hit-OR %b in crossing %0d, expected %b from crossing %0d",
+              hit_or,
+              x + 2,
+              hit_or_expected[x%HISTORY],
+              x
+              ));
         hit_or_checked++;
         hit_or_ones += (hit_or != '0);
       end
@@ -517,8 +529,8 @@ module tb_matrix;
             fail($sformatf("unexpected word %p in column %0d", col_word[column], column));
           end else begin
             check(col_word[column] == expected[column][0], $sformatf(
-                  "column %0d word %p, expected %p", column, col_word[column],
-                  expected[column][0]));
+                  "column %0d word %p, expected %p", column, col_word[column], expected[column][0]
+                  ));
             void'(expected[column].pop_front());
           end
           if (col_word[column].token) begin
@@ -543,7 +555,7 @@ module tb_matrix;
     int unsigned waited;
     bit          busy;
     waited = 0;
-    busy = 1'b1;
+    busy   = 1'b1;
     while (busy && waited < limit) begin
       @(negedge clk);
       waited++;
@@ -553,16 +565,19 @@ module tb_matrix;
       end
     end
     for (int column = 0; column < CORE_COLS; column++) begin
-      check(expected[column].size() == 0, $sformatf("%0d words never left column %0d",
-                                                    expected[column].size(), column));
+      check(expected[column].size() == 0, $sformatf(
+            "%0d words never left column %0d", expected[column].size(), column));
     end
   endtask
 
   task automatic check_loss();
     for (int column = 0; column < CORE_COLS; column++) begin
       check(lost_seen[column] == lost_expected[column], $sformatf(
-            "column %0d counted %0d lost hits, expected %0d", column, lost_seen[column],
-            lost_expected[column]));
+            "column %0d counted %0d lost hits, expected %0d",
+            column,
+            lost_seen[column],
+            lost_expected[column]
+            ));
     end
   endtask
 
@@ -585,11 +600,11 @@ module tb_matrix;
   endtask
 
   initial begin
-    longint                   at;
-    longint                   x;
-    pixel_cfg_t               data;
-    logic [MAX_CORE_COLS-1:0] columns;
-    int unsigned              loss_cases;
+    longint                          at;
+    longint                          x;
+    pixel_cfg_t                      data;
+    logic        [MAX_CORE_COLS-1:0] columns;
+    int unsigned                     loss_cases;
 
     for (int row = 0; row < PIXEL_ROWS; row++) begin
       for (int col = 0; col < PIXEL_COLS; col++) begin
@@ -635,8 +650,8 @@ module tb_matrix;
         columns = '1;
       end
       for (int write = 0; write < 3; write++) begin
-        pixcfg(at, PIXCFG_WRITE, (write == 2) ? row : $urandom_range(0, PIXEL_ROWS - 1), 0,
-               columns, CORE_SIZE'($urandom), PIXEL_CFG_W'($urandom), pixel_cfg_t'($urandom));
+        pixcfg(at, PIXCFG_WRITE, (write == 2) ? row : $urandom_range(0, PIXEL_ROWS - 1), 0, columns,
+               CORE_SIZE'($urandom), PIXEL_CFG_W'($urandom), pixel_cfg_t'($urandom));
         at += 1 + $urandom_range(0, 2) * (2 - write);
       end
       pixcfg(at, PIXCFG_READ, row, $urandom_range(0, PIXEL_COLS - 1), '0, '0, '0, '0);
@@ -658,9 +673,9 @@ module tb_matrix;
       data = '0;
       pixcfg(at, PIXCFG_WRITE, row, 0, '1, '1, '1, data);
       data.hit_or_en = 1'b1;
-      pixcfg(at + 1, PIXCFG_WRITE, row, 0, MAX_CORE_COLS'({$urandom, $urandom}) &
-             MAX_CORE_COLS'({$urandom, $urandom}), CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
-             PIXEL_CFG_W'(1) << 11, data);
+      pixcfg(at + 1, PIXCFG_WRITE, row, 0,
+             MAX_CORE_COLS'({$urandom, $urandom}) & MAX_CORE_COLS'({$urandom, $urandom}),
+             CORE_SIZE'($urandom) & CORE_SIZE'($urandom), PIXEL_CFG_W'(1) << 11, data);
       at += 2;
     end
     wait_commands();
@@ -669,9 +684,8 @@ module tb_matrix;
     wait_crossings(150);
     noise_percent = 0;
     wait_crossings(4);
-    check(hit_or_ones > 20 && hit_or_ones + 20 < hit_or_checked,
-          $sformatf("hit-OR phase saw %0d crossings with a group high of %0d", hit_or_ones,
-                    hit_or_checked));
+    check(hit_or_ones > 20 && hit_or_ones + 20 < hit_or_checked, $sformatf(
+          "hit-OR phase saw %0d crossings with a group high of %0d", hit_or_ones, hit_or_checked));
 
     // Every pixel enabled, hit-OR off
     at = clock_count + 2;
@@ -731,14 +745,14 @@ module tb_matrix;
         upsets++;
       end
     join
-    random_pulses = 1'b0;
+    random_pulses   = 1'b0;
     trigger_percent = 0;
     wait_crossings(EXPIRY + 4);
     ready_percent = 100;
     drain(20_000);
     check_loss();
-    check(corrections == upsets, $sformatf("%0d corrections reported for %0d upsets", corrections,
-                                           upsets));
+    check(corrections == upsets, $sformatf(
+          "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
     $display("matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d records",
