@@ -8,6 +8,16 @@ runs in ``make test`` and is reported, but does not fail the run.
 Failing tests
 -------------
 
+- The top-level tests (``top_*``, run by ``make test-top``) are not in CI.
+  Each builds the whole 64 x 64 chip, which took over ten minutes per test on
+  the development machine, and seventeen of them do not fit the CI budget. They
+  were still being brought up when this landed: the main path stopped on the
+  core assertion ``a_no_match_after_token`` in the first clocks after reset
+  (random initial state before the reset reaches the cores), and no top-level
+  test is known to pass.
+- The mutant rows of ``omr_core``, ``omr_core_config`` and ``omr_column`` name a
+  test ``core`` that does not exist, so they are reported as not run.
+
 Features not yet built
 ----------------------
 
@@ -42,14 +52,17 @@ Checks with reduced scope
 -------------------------
 
 - Verilator lints the periphery and the core at full size and the whole top at
-  2 x 2 cores only. Its run time grows by about ten seconds per core, so the
-  64 x 64 and full-size tops are linted by slang alone.
-- ``make elab`` reads ``omr_matrix`` and ``omr_top`` at 64 x 64 only. At full
-  size the per-pixel configuration port (1.7 million bits) takes Yosys over
-  7 GB and ten minutes to read. slang checks those two levels at full size.
-- Verilator builds of anything that holds the matrix are slow (about twelve
-  minutes for 8 x 8 cores on a loaded machine), so the top-level tests run short
-  scenarios.
+  2 x 2 cores only. It processes the pixel region once per instance, about ten
+  seconds and 150 MB per core, so the 64 x 64 and full-size tops are linted by
+  slang alone.
+- ``make elab`` reads ``omr_matrix`` and ``omr_top`` at 64 x 64 only. The
+  slang front end of Yosys still elaborates every core under a black-boxed
+  module, about 4 MB each, so a full-size read needs about 11 GB. slang checks
+  those two levels at full size.
+- The ``matrix`` test runs 64 x 64 with a test double of the region (no
+  buffer, every leading edge lost), because a build with real regions takes over
+  twelve minutes and 3.5 GB. ``matrix_small`` runs the same checks with real
+  regions at 2 x 3 cores.
 
 Targets
 -------
