@@ -26,10 +26,12 @@ Features not yet built
   unmeasured and the gate-level X check from reset is not run.
 - The ``coverage`` target does not exist, so line, branch and cover-point
   coverage is unmeasured.
-- ``make formal`` runs the SymbiYosys proofs but is not part of CI.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The gate-level upset test of the triplicated registers is not built. Only
   ``make elab`` checks that the copies survive optimisation.
+- The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
+  The drain proof uses a model of the token holders, not the core readout, and
+  its progress bound is proved for two stages only.
 
 Design weaknesses
 -----------------

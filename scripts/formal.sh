@@ -39,20 +39,26 @@ export -f run_one
 export root build results limit
 
 folders=("$@")
-[ ${#folders[@]} -eq 0 ] && folders=(*)
+if [ ${#folders[@]} -eq 0 ]; then
+  for path in "$root"/formal/*/; do
+    folders+=("$(basename "$path")")
+  done
+fi
 
 list=$results/tasks
 : >"$list"
-for sby in $(cd "$root/formal" && for folder in "${folders[@]}"; do ls "$root/formal/$folder"/*.sby; done); do
-  [ -f "$sby" ] || continue
-  tasks=$(cd "$(dirname "$sby")" && sby --dumptasks "$(basename "$sby")" 2>/dev/null)
-  if [ -z "$tasks" ]; then
-    echo "$sby" >>"$list"
-  else
-    for task in $tasks; do
-      echo "$sby $task" >>"$list"
-    done
-  fi
+for folder in "${folders[@]}"; do
+  for sby in "$root/formal/$folder"/*.sby; do
+    [ -f "$sby" ] || continue
+    tasks=$(cd "$(dirname "$sby")" && sby --dumptasks "$(basename "$sby")" 2>/dev/null)
+    if [ -z "$tasks" ]; then
+      echo "$sby" >>"$list"
+    else
+      for task in $tasks; do
+        echo "$sby $task" >>"$list"
+      done
+    fi
+  done
 done
 
 if [ ! -s "$list" ]; then
@@ -64,12 +70,14 @@ xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "${1:-}"' <"$list"
 
 passed=0
 failed=0
-for status in "$results"/*.status; do
-  if [ "$(cat "$status")" = PASS ]; then
+while read -r sby task; do
+  key=$(basename "$(dirname "$sby")")_$(basename "$sby" .sby)${task:+_$task}
+  if [ "$(cat "$results/$key.status" 2>/dev/null)" = PASS ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
+    echo "see $results/$key.log"
   fi
-done
+done <"$list"
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -10,14 +10,14 @@ module omr_column_drain_harness
     parameter bit FAIR = 1'b0,  // no back-pressure and no idle token holder
     parameter int unsigned BOUND = 32  // clocks a record may take, with FAIR set
 ) (
-    input logic                             clk_i,
-    input logic                             head_offer_i,
-    input logic [         STAGES-1:0]       emit_i,  // a holder offers its next word
-    input logic [         STAGES-1:0]       finish_i,  // that word is its token
-    input logic [         STAGES-1:0]       take_i,  // a holder takes a token it may take
-    input logic                             down_ready_i,
-    input logic [$clog2(STAGES+1)-1:0]      watch_stage_i,  // held in reset
-    input logic [        INDEX_W-1:0]       watch_index_i  // held in reset
+    input logic                        clk_i,
+    input logic                        head_offer_i,
+    input logic [          STAGES-1:0] emit_i,         // a holder offers its next word
+    input logic [          STAGES-1:0] finish_i,       // that word is its token
+    input logic [          STAGES-1:0] take_i,         // a holder takes a token it may take
+    input logic                        down_ready_i,
+    input logic [$clog2(STAGES+1)-1:0] watch_stage_i,  // held in reset
+    input logic [         INDEX_W-1:0] watch_index_i   // held in reset
 );
 
   localparam int unsigned STAGE_W = $clog2(STAGES + 1);
@@ -35,8 +35,7 @@ module omr_column_drain_harness
   // A record carries its core, its place in the token and its number among
   // the records of its core, so a lost, repeated or swapped record shows.
   function automatic col_word_t record_word(int unsigned stage, logic [TAG_W-1:0] tag,
-                                            logic [RECORD_W-1:0] place,
-                                            logic [INDEX_W-1:0] index);
+                                            logic [RECORD_W-1:0] place, logic [INDEX_W-1:0] index);
     col_word_t word;
     word          = '0;
     word.tag      = tag;
@@ -56,13 +55,13 @@ module omr_column_drain_harness
   endfunction
 
   // BUS
-  logic      [STAGES:0] bus_valid;  // index s enters stage s
-  col_word_t [STAGES:0] bus_word;
-  logic      [STAGES:0] bus_ready;
+  logic      [ STAGES:0] bus_valid;  // index s enters stage s
+  col_word_t [ STAGES:0] bus_word;
+  logic      [ STAGES:0] bus_ready;
 
   // COLUMN HEAD MODEL
-  logic             head_hold_q;
-  logic [TAG_W-1:0] head_tag_q;
+  logic                  head_hold_q;
+  logic      [TAG_W-1:0] head_tag_q;
 
   assign bus_valid[0] = head_hold_q || head_offer_i;
   assign bus_word[0]  = token_word(head_tag_q);
@@ -81,28 +80,31 @@ module omr_column_drain_harness
   // A holder follows the hand-over rule of the core readout, sends at most
   // MAX_RECORDS records and then its token, and keeps an offered word until
   // it moves.
-  logic [STAGES-1:0]                   hold_q;
-  logic [STAGES-1:0][       TAG_W-1:0] tag_q;
-  logic [STAGES-1:0][    RECORD_W-1:0] place_q;
-  logic [STAGES-1:0][     INDEX_W-1:0] sent_q;  // records sent, modulo
-  logic [STAGES-1:0]                   offer_q;
-  logic [STAGES-1:0]                   offer_token_q;
-  logic [STAGES-1:0]                   own_valid;
-  logic [STAGES-1:0]                   own_token;
-  col_word_t [STAGES-1:0]              own_word;
-  logic [STAGES-1:0]                   own_ready;
-  logic [STAGES-1:0]                   token_valid;
-  logic [STAGES-1:0][       TAG_W-1:0] token_tag;
-  logic [STAGES-1:0]                   token_take;
-  logic [STAGES-1:0]                   finish;
-  logic [STAGES-1:0]                   record_sent;
+  logic      [STAGES-1:0]               hold_q;
+  logic      [STAGES-1:0][   TAG_W-1:0] tag_q;
+  logic      [STAGES-1:0][RECORD_W-1:0] place_q;
+  logic      [STAGES-1:0][ INDEX_W-1:0] sent_q;  // records sent, modulo
+  logic      [STAGES-1:0]               offer_q;
+  logic      [STAGES-1:0]               offer_token_q;
+  logic      [STAGES-1:0]               own_valid;
+  logic      [STAGES-1:0]               own_token;
+  col_word_t [STAGES-1:0]               own_word;
+  logic      [STAGES-1:0]               own_ready;
+  logic      [STAGES-1:0]               token_valid;
+  logic      [STAGES-1:0][   TAG_W-1:0] token_tag;
+  logic      [STAGES-1:0]               token_take;
+  logic      [STAGES-1:0]               finish;
+  logic      [STAGES-1:0]               record_sent;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     assign own_valid[stage] = hold_q[stage] && (offer_q[stage] || FAIR || emit_i[stage]);
     assign own_token[stage] = offer_q[stage] ? offer_token_q[stage]
         : (finish_i[stage] || place_q[stage] == RECORD_W'(MAX_RECORDS));
-    assign own_word[stage] = own_token[stage] ? token_word(tag_q[stage])
-        : record_word(stage, tag_q[stage], place_q[stage], sent_q[stage]);
+    always_comb begin
+      if (own_token[stage]) own_word[stage] = token_word(tag_q[stage]);
+      else own_word[stage] = record_word(stage, tag_q[stage], place_q[stage], sent_q[stage]);
+    end
+
     assign finish[stage] = own_valid[stage] && own_token[stage] && own_ready[stage];
     assign record_sent[stage] = own_valid[stage] && !own_token[stage] && own_ready[stage];
     assign token_take[stage] = token_valid[stage] && (FAIR || take_i[stage])
@@ -157,15 +159,21 @@ module omr_column_drain_harness
   // Every bus carries the tags in head order, each once. A record at the
   // periphery end belongs to the next token there and comes from a core no
   // higher than the record before it.
-  logic                   out_fire;
-  col_word_t              out_word;
-  logic [STAGES:1][TAG_W-1:0] expect_q;
-  logic [STAGE_W-1:0]     floor_q;
-  logic                   token_order_ok;
-  logic                   group_ok;
+  logic                               out_valid;
+  logic                               out_ready;
+  logic                               out_fire;
+  col_word_t                          out_word;
+  logic      [   STAGES:1][TAG_W-1:0] expect_q;
+  logic      [STAGE_W-1:0]            floor_q;
+  logic                               token_order_ok;
+  logic                               out_token_ok;
+  logic                               out_record_ok;
+  logic                               group_ok;
 
-  assign out_fire = bus_valid[STAGES] && bus_ready[STAGES];
-  assign out_word = bus_word[STAGES];
+  assign out_valid = bus_valid[STAGES];
+  assign out_ready = bus_ready[STAGES];
+  assign out_fire  = out_valid && out_ready;
+  assign out_word  = bus_word[STAGES];
 
   always_comb begin
     token_order_ok = 1'b1;
@@ -174,9 +182,10 @@ module omr_column_drain_harness
     end
   end
 
-  assign group_ok = !out_fire || (out_word.token ? out_word == token_word(expect_q[STAGES])
-      : (out_word.tag == expect_q[STAGES] && 32'(out_word.core_row) < STAGES
-         && STAGE_W'(out_word.core_row) >= floor_q));
+  assign out_token_ok = out_word == token_word(expect_q[STAGES]);
+  assign out_record_ok = out_word.tag == expect_q[STAGES] && 32'(out_word.core_row) < STAGES
+      && STAGE_W'(out_word.core_row) >= floor_q;
+  assign group_ok = !out_fire || (out_word.token ? out_token_ok : out_record_ok);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,17 +208,17 @@ module omr_column_drain_harness
   // One record, chosen by its core and number while in reset, is followed to
   // the periphery end. It must leave as the same-numbered record of its core,
   // unchanged, before the token of its tag.
-  logic [STAGE_W-1:0] watch_stage_q;
-  logic [INDEX_W-1:0] watch_index_q;
-  logic               watched_q;  // sent and not yet out
-  col_word_t          watched_word_q;
-  logic [INDEX_W-1:0] left_q;  // records of the watched core that came out, modulo
-  logic [ WAIT_W-1:0] wait_q;
-  logic               watch_enter;
-  logic               watch_leave;
-  logic               watch_ok;
-  logic               watch_lost_ok;
-  logic               progress_ok;
+  logic      [STAGE_W-1:0] watch_stage_q;
+  logic      [INDEX_W-1:0] watch_index_q;
+  logic                    watched_q;  // sent and not yet out
+  col_word_t               watched_word_q;
+  logic      [INDEX_W-1:0] left_q;  // records of the watched core that came out, modulo
+  logic      [ WAIT_W-1:0] wait_q;
+  logic                    watch_enter;
+  logic                    watch_leave;
+  logic                    watch_ok;
+  logic                    watch_lost_ok;
+  logic                    progress_ok;
 
   always_comb begin
     watch_enter = 1'b0;
@@ -237,9 +246,9 @@ module omr_column_drain_harness
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      watched_q     <= 1'b0;
-      left_q        <= '0;
-      wait_q        <= '0;
+      watched_q <= 1'b0;
+      left_q    <= '0;
+      wait_q    <= '0;
     end else begin
       if (watch_enter) begin
         watched_q      <= 1'b1;
@@ -260,13 +269,13 @@ module omr_column_drain_harness
   col_word_t out_waiting_word_q;
   logic      stable_ok;
 
-  assign stable_ok = !out_waiting_q || (bus_valid[STAGES] && out_word == out_waiting_word_q);
+  assign stable_ok = !out_waiting_q || (out_valid && out_word == out_waiting_word_q);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       out_waiting_q <= 1'b0;
     end else begin
-      out_waiting_q <= bus_valid[STAGES] && !bus_ready[STAGES];
+      out_waiting_q <= out_valid && !out_ready;
     end
   end
 
@@ -290,11 +299,11 @@ module omr_column_drain_harness
   end
 
   always_comb begin
-    logic [  TAG_W-1:0] tag;
-    logic [STAGE_W-1:0] floor;
-    logic [INDEX_W-1:0] index;
-    logic               found;
-    col_word_t          word;
+    logic      [  TAG_W-1:0] tag;
+    logic      [STAGE_W-1:0] floor;
+    logic      [INDEX_W-1:0] index;
+    logic                    found;
+    col_word_t               word;
 
     flow_ok = 32'(floor_q) < STAGES;
     tag     = expect_q[STAGES];
@@ -330,8 +339,8 @@ module omr_column_drain_harness
       end else begin
         flow_ok = flow_ok && (32'(floor) < stage || floor == '0);
       end
-      flow_ok = flow_ok && (hold_q[stage] || !offer_q[stage])
-          && 32'(place_q[stage]) <= MAX_RECORDS;
+      flow_ok = flow_ok && (hold_q[stage] || !offer_q[stage]);
+      flow_ok = flow_ok && 32'(place_q[stage]) <= MAX_RECORDS;
       if (stage > 0) flow_ok = flow_ok && expect_q[stage] == tag;
       if (STAGE_W'(stage) == watch_stage_q) flow_ok = flow_ok && sent_q[stage] == index;
     end
@@ -356,18 +365,18 @@ module omr_column_drain_harness
     `OMR_ASSERT(a_token_order, token_take[stage] |-> token_tag[stage] == expect_q[stage], clk_i,
                 rst_n)
   end
-  `OMR_ASSERT(a_out_token, out_fire && out_word.token |-> out_word == token_word(expect_q[STAGES]),
-              clk_i, rst_n)
-  `OMR_ASSERT(a_out_group, out_fire && !out_word.token |-> out_word.tag == expect_q[STAGES]
-              && 32'(out_word.core_row) < STAGES && STAGE_W'(out_word.core_row) >= floor_q,
-              clk_i, rst_n)
+  `OMR_ASSERT(a_out_token, out_fire && out_word.token |-> out_token_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_out_group, out_fire && !out_word.token |-> out_record_ok, clk_i, rst_n)
   `OMR_ASSERT(a_watch_order, watch_leave |-> watched_q && out_word == watched_word_q, clk_i, rst_n)
-  `OMR_ASSERT(a_watch_lost, out_fire && out_word.token && watched_q |->
-              out_word.tag != watched_word_q.tag, clk_i, rst_n)
-  `OMR_ASSERT(a_progress, FAIR && watched_q |-> wait_q < WAIT_W'(BOUND), clk_i, rst_n)
+  `OMR_ASSERT(a_watch_lost,
+              out_fire && out_word.token && watched_q |-> out_word.tag != watched_word_q.tag,
+              clk_i, rst_n)
+  if (FAIR) begin : g_progress
+    `OMR_ASSERT(a_progress, watched_q |-> wait_q < WAIT_W'(BOUND), clk_i, rst_n)
+  end
   `OMR_ASSERT(a_flow, flow_ok, clk_i, rst_n)
-  `OMR_ASSERT(a_out_stable, bus_valid[STAGES] && !bus_ready[STAGES] |=> bus_valid[STAGES]
-              && $stable(out_word), clk_i, rst_n)
+  `OMR_ASSERT(a_out_stable, out_valid && !out_ready |=> out_valid && $stable(out_word), clk_i,
+              rst_n)
 `endif
 
 endmodule

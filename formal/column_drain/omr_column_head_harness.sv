@@ -5,13 +5,13 @@ module omr_column_head_harness
   import omr_pkg::*;
 #(
     parameter int unsigned NUM_TAGS = 4,
-    parameter int unsigned INDEX_W = 4  // broadcast numbers, modulo
+    parameter int unsigned INDEX_W  = 4   // broadcast numbers, modulo
 ) (
     input logic               clk_i,
     input logic               trig_request_i,
     input logic [  TAG_W-1:0] trig_tag_i,
     input logic               token_ready_i,
-    input logic [INDEX_W-1:0] watch_index_i  // held in reset
+    input logic [INDEX_W-1:0] watch_index_i    // held in reset
 );
 
   localparam int unsigned AGE_W = $clog2(TOKEN_DELAY + 2);
@@ -33,14 +33,14 @@ module omr_column_head_harness
   // LEGAL BROADCASTS
   // The tag pool keeps at most NUM_TAGS tags in flight, so the queue never
   // overflows.
-  logic [INDEX_W-1:0] sent_q;  // broadcasts, modulo
-  logic [INDEX_W-1:0] popped_q;  // tokens taken, modulo
-  logic [INDEX_W-1:0] pending;
-  logic               trig_valid;
-  logic               token_valid;
-  col_word_t          token_word;
-  logic               pop;
-  logic               seu;
+  logic      [INDEX_W-1:0] sent_q;  // broadcasts, modulo
+  logic      [INDEX_W-1:0] popped_q;  // tokens taken, modulo
+  logic      [INDEX_W-1:0] pending;
+  logic                    trig_valid;
+  logic                    token_valid;
+  col_word_t               token_word;
+  logic                    pop;
+  logic                    seu;
 
   assign pending = sent_q - popped_q;
   assign trig_valid = live_q && trig_request_i && 32'(pending) < NUM_TAGS;
@@ -74,17 +74,24 @@ module omr_column_head_harness
   // One broadcast, chosen by its number while in reset, must come out as the
   // same-numbered token with its tag, no earlier than TOKEN_DELAY clocks after
   // it, and no later than one clock after that once every older token is gone.
-  logic [INDEX_W-1:0] watch_index_q;
-  logic               watched_q;
-  logic [  TAG_W-1:0] watched_tag_q;
-  logic [  AGE_W-1:0] age_q;
-  logic               watch_pop;
-  logic               watch_front;
-  logic               pop_ok;
-  logic               watch_ok;
-  logic               early_ok;
-  logic               progress_ok;
-  logic               word_ok;
+  logic      [INDEX_W-1:0] watch_index_q;
+  logic                    watched_q;
+  logic      [  TAG_W-1:0] watched_tag_q;
+  logic      [  AGE_W-1:0] age_q;
+  logic                    watch_pop;
+  logic                    watch_front;
+  logic                    pop_ok;
+  logic                    watch_ok;
+  logic                    early_ok;
+  logic                    progress_ok;
+  logic                    word_ok;
+  col_word_t               bare_token;  // the offered word with every field but tag zero
+
+  always_comb begin
+    bare_token       = '0;
+    bare_token.token = 1'b1;
+    bare_token.tag   = token_word.tag;
+  end
 
   assign watch_pop = pop && popped_q == watch_index_q;
   assign watch_front = watched_q && popped_q == watch_index_q;
@@ -92,9 +99,7 @@ module omr_column_head_harness
   assign watch_ok = !watch_pop || (watched_q && token_word.tag == watched_tag_q);
   assign early_ok = !(watch_front && token_valid) || 32'(age_q) >= TOKEN_DELAY;
   assign progress_ok = !watch_front || 32'(age_q) <= TOKEN_DELAY || token_valid;
-  assign word_ok = !token_valid || (token_word.token && token_word.stale == 1'b0
-      && token_word.core_row == '0 && token_word.region == '0 && token_word.hit_map == '0
-      && token_word.tot == '0);
+  assign word_ok = !token_valid || token_word == bare_token;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) watch_index_q <= watch_index_i;
@@ -137,22 +142,23 @@ module omr_column_head_harness
   // watched broadcast sits where its number and age put it.
   localparam int unsigned LINE = TOKEN_DELAY - 1;
   localparam int unsigned SPAN = 2 * NUM_TAGS;
+  localparam int unsigned SLOT_W = $clog2(NUM_TAGS);
 
-  logic            write_lap;
-  logic [TAG_W:0]  write_index;
-  logic            mature_lap;
-  logic [TAG_W:0]  mature_index;
-  logic            read_lap;
-  logic [TAG_W:0]  read_index;
-  logic [LINE-1:0] line;
-  logic            queue_ok;
+  logic              write_lap;
+  logic [SLOT_W-1:0] write_index;
+  logic              mature_lap;
+  logic [SLOT_W-1:0] mature_index;
+  logic              read_lap;
+  logic [SLOT_W-1:0] read_index;
+  logic [  LINE-1:0] line;
+  logic              queue_ok;
 
   assign write_lap    = u_dut.state_q.write.lap;
-  assign write_index  = (TAG_W + 1)'(u_dut.state_q.write.index);
+  assign write_index  = u_dut.state_q.write.index;
   assign mature_lap   = u_dut.state_q.mature.lap;
-  assign mature_index = (TAG_W + 1)'(u_dut.state_q.mature.index);
+  assign mature_index = u_dut.state_q.mature.index;
   assign read_lap     = u_dut.state_q.read.lap;
-  assign read_index   = (TAG_W + 1)'(u_dut.state_q.read.index);
+  assign read_index   = u_dut.state_q.read.index;
   assign line         = u_dut.state_q.line;
 
   always_comb begin
@@ -190,7 +196,7 @@ module omr_column_head_harness
       queue_ok = queue_ok && u_dut.trig_valid_q && u_dut.trig_tag_q == watched_tag_q
           && age_q == AGE_W'(1);
     end else if (watched_q) begin
-      queue_ok = queue_ok && u_dut.tag_q[(32'(read_index) + ahead) % NUM_TAGS] == watched_tag_q;
+      queue_ok = queue_ok && u_dut.tag_q[(32'(read_index)+ahead)%NUM_TAGS] == watched_tag_q;
       if (ahead < due) begin
         queue_ok = queue_ok && 32'(age_q) >= LINE + 2;
       end else begin
@@ -220,11 +226,9 @@ module omr_column_head_harness
               rst_n)
   `OMR_ASSERT(a_not_early, watch_front && token_valid |-> 32'(age_q) >= TOKEN_DELAY, clk_i, rst_n)
   `OMR_ASSERT(a_progress, watch_front && 32'(age_q) > TOKEN_DELAY |-> token_valid, clk_i, rst_n)
-  `OMR_ASSERT(a_token_word, token_valid |-> token_word.token && token_word.stale == 1'b0
-              && token_word.core_row == '0 && token_word.region == '0
-              && token_word.hit_map == '0 && token_word.tot == '0, clk_i, rst_n)
-  `OMR_ASSERT(a_token_stable, token_valid && !token_ready_i |=> token_valid
-              && $stable(token_word), clk_i, rst_n)
+  `OMR_ASSERT(a_token_word, token_valid |-> token_word == bare_token, clk_i, rst_n)
+  `OMR_ASSERT(a_token_stable, token_valid && !token_ready_i |=> token_valid && $stable(token_word),
+              clk_i, rst_n)
   `OMR_ASSERT(a_no_upset, !seu, clk_i, rst_n)
   `OMR_ASSERT(a_queue, queue_ok, clk_i, rst_n)
 `endif

@@ -84,14 +84,18 @@ module omr_tag_pool_harness
   // The offer is registered, so it shows the lowest tag that was free one
   // clock earlier. That also makes a tag released on one edge available from
   // the second edge after it.
-  logic exclusive_ok;
-  logic range_ok;
-  logic offer_ok;
+  logic             exclusive_ok;
+  logic             range_ok;
+  logic             offer_ok;
+  logic [TAG_W-1:0] lowest_last;
+  logic [TAG_W-1:0] lowest_now;
 
+  assign lowest_last = lowest(free_last_q);
+  assign lowest_now = lowest(~allocated_q);
   assign exclusive_ok = !take || (32'(free_tag) < NUM_TAGS && !allocated_q[free_tag]);
   assign range_ok = !free_valid || 32'(free_tag) < NUM_TAGS;
   assign offer_ok = !settled_q || (free_valid == (free_last_q != '0)
-      && (!free_valid || free_tag == lowest(free_last_q)));
+      && (!free_valid || free_tag == lowest_last));
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -106,8 +110,9 @@ module omr_tag_pool_harness
   `OMR_ASSERT(a_exclusive, take |-> 32'(free_tag) < NUM_TAGS && !allocated_q[free_tag], clk_i,
               rst_n)
   `OMR_ASSERT(a_range, free_valid |-> 32'(free_tag) < NUM_TAGS, clk_i, rst_n)
-  `OMR_ASSERT(a_offer, settled_q |-> free_valid == ($past(allocated_q) != '1)
-              && (!free_valid || free_tag == lowest(~$past(allocated_q))), clk_i, rst_n)
+  `OMR_ASSERT(a_offer, settled_q |-> free_valid == ($past(allocated_q) != '1), clk_i, rst_n)
+  `OMR_ASSERT(a_offer_lowest, settled_q && free_valid |-> free_tag == $past(lowest_now), clk_i,
+              rst_n)
   `OMR_ASSERT(a_no_upset, !seu, clk_i, rst_n)
 `endif
 

@@ -39,12 +39,12 @@ module omr_trigger_tag_harness
   // LEGAL COMMAND PULSES
   // Pulses come in the pulse phase only, and a trigger frame is issued in
   // full before the next trigger or reset command arrives.
-  logic [PHASE_W-1:0] phase;
-  logic [        1:0] frame_busy_q;
-  logic               pulse_slot;
-  logic               trigger_valid;
-  logic               ecr;
-  logic               bcr;
+  logic [  PHASE_W-1:0] phase;
+  logic [          1:0] frame_busy_q;
+  logic                 pulse_slot;
+  logic                 trigger_valid;
+  logic                 ecr;
+  logic                 bcr;
   logic [LATENCY_W-1:0] latency;
 
   assign pulse_slot = rst_n && phase == PULSE_PHASE && frame_busy_q == '0;
@@ -67,13 +67,13 @@ module omr_trigger_tag_harness
   // MODEL OF THE ALLOCATED SET
   // A tag counts as allocated from the clock after it is broadcast. Only
   // allocated tags are released.
-  bcast_t              bcast;
-  logic [NUM_TAGS-1:0] allocated_q;
-  logic [NUM_TAGS-1:0] allocated_d;
-  logic [NUM_TAGS-1:0] free_last_q;
-  logic [NUM_TAGS-1:0] free_before_q;  // free set two clocks ago
-  logic [         1:0] age_q;  // clocks since reset, saturating
-  logic                release_valid;
+  bcast_t                bcast;
+  logic   [NUM_TAGS-1:0] allocated_q;
+  logic   [NUM_TAGS-1:0] allocated_d;
+  logic   [NUM_TAGS-1:0] free_last_q;
+  logic   [NUM_TAGS-1:0] free_before_q;  // free set two clocks ago
+  logic   [         1:0] age_q;  // clocks since reset, saturating
+  logic                  release_valid;
 
   assign release_valid = release_request_i && 32'(release_pick_i) < NUM_TAGS
       && allocated_q[release_pick_i];
@@ -99,15 +99,15 @@ module omr_trigger_tag_harness
   end
 
   // DESIGN UNDER PROOF
-  logic        desc_valid;
-  event_desc_t desc;
-  logic        desc_coalesced;
-  logic        bx_strobe;
-  logic        bx_clk;
-  logic        empty_event;
-  logic [L1ID_W-1:0] l1id;
-  logic [BCID_W-1:0] bcid;
-  logic        seu;
+  logic                     desc_valid;
+  event_desc_t              desc;
+  logic                     desc_coalesced;
+  logic                     bx_strobe;
+  logic                     bx_clk;
+  logic                     empty_event;
+  logic        [L1ID_W-1:0] l1id;
+  logic        [BCID_W-1:0] bcid;
+  logic                     seu;
 
   omr_trigger_manager #(
       .NUM_TAGS   (NUM_TAGS),
@@ -141,13 +141,18 @@ module omr_trigger_tag_harness
   // A broadcast tag was taken on the edge before it shows, from the offer of
   // the clock before that, so it is the lowest tag free two clocks earlier.
   // Issue slots are a crossing apart, so no other take falls in between.
-  logic exclusive_ok;
-  logic lowest_ok;
+  logic             exclusive_ok;
+  logic             lowest_ok;
+  logic [TAG_W-1:0] lowest_before;
+  logic [TAG_W-1:0] lowest_now;
+  logic             tag_check;  // a tag broadcast two clocks or more after reset
 
+  assign lowest_before = lowest(free_before_q);
+  assign lowest_now = lowest(~allocated_q);
+  assign tag_check = bcast.trig_valid && age_q >= 2'd2;
   assign exclusive_ok = !bcast.trig_valid
       || (32'(bcast.trig_tag) < NUM_TAGS && !allocated_q[bcast.trig_tag]);
-  assign lowest_ok = !bcast.trig_valid || age_q < 2'd2
-      || (free_before_q != '0 && bcast.trig_tag == lowest(free_before_q));
+  assign lowest_ok = !tag_check || (free_before_q != '0 && bcast.trig_tag == lowest_before);
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -157,10 +162,11 @@ module omr_trigger_tag_harness
     end
   end
 `else
-  `OMR_ASSERT(a_exclusive, bcast.trig_valid |-> 32'(bcast.trig_tag) < NUM_TAGS
-              && !allocated_q[bcast.trig_tag], clk_i, rst_n)
-  `OMR_ASSERT(a_lowest, bcast.trig_valid && age_q >= 2'd2 |-> ($past(allocated_q, 2) != '1)
-              && bcast.trig_tag == lowest(~$past(allocated_q, 2)), clk_i, rst_n)
+  `OMR_ASSERT(a_exclusive,
+              bcast.trig_valid |-> 32'(bcast.trig_tag) < NUM_TAGS && !allocated_q[bcast.trig_tag],
+              clk_i, rst_n)
+  `OMR_ASSERT(a_lowest_free, tag_check |-> $past(allocated_q, 2) != '1, clk_i, rst_n)
+  `OMR_ASSERT(a_lowest, tag_check |-> bcast.trig_tag == $past(lowest_now, 2), clk_i, rst_n)
 `endif
 
 endmodule

@@ -78,11 +78,11 @@ module tb_formal_sva_column_drain;
       @(posedge clk);
       cycle++;
       if (cycle % 3000 == 0) begin
-        offer_percent = $urandom_range(100, 10);
-        emit_percent = $urandom_range(100, 10);
+        offer_percent  = $urandom_range(100, 10);
+        emit_percent   = $urandom_range(100, 10);
         finish_percent = $urandom_range(60, 5);
-        take_percent = $urandom_range(100, 10);
-        ready_percent = $urandom_range(100, 10);
+        take_percent   = $urandom_range(100, 10);
+        ready_percent  = $urandom_range(100, 10);
       end
     end
     for (int setup = 0; setup < SETUPS; setup++) begin

@@ -14,6 +14,14 @@ module tb_formal_sva_column_head;
 
   always #1 clk = ~clk;
 
+  // The harness reset starts low, so the reset stage inside the head only
+  // clears on the first clock edge. Assertions stay off until it has.
+  initial begin
+    $assertoff;
+    repeat (3) @(posedge clk);
+    $asserton;
+  end
+
   int unsigned tokens [SIZES][WATCHES];
   int unsigned watched[SIZES][WATCHES];
   int unsigned due    [SIZES][WATCHES];  // clocks a watched token was owed and offered
@@ -59,15 +67,14 @@ module tb_formal_sva_column_head;
       cycle++;
       if (cycle % 3000 == 0) begin
         trigger_percent = $urandom_range(100, 2);
-        ready_percent = $urandom_range(100, 5);
+        ready_percent   = $urandom_range(100, 5);
       end
     end
     for (int size = 0; size < SIZES; size++) begin
       for (int watch = 0; watch < WATCHES; watch++) begin
         $display("%0d tags, harness %0d: %0d tokens, %0d watched, %0d clocks owed", TAG_COUNT[size],
                  watch, tokens[size][watch], watched[size][watch], due[size][watch]);
-        if (tokens[size][watch] < 1000 || watched[size][watch] < 20 || due[size][watch] < 20)
-        begin
+        if (tokens[size][watch] < 1000 || watched[size][watch] < 20 || due[size][watch] < 20) begin
           $display("FAIL %0d tags: too little traffic", TAG_COUNT[size]);
           quiet = 1'b1;
         end

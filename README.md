@@ -54,13 +54,13 @@ make lint     # slang on the full-size and 64 x 64 tops, Verilator -Wall by leve
 make elab     # Yosys elaboration checks, hierarchy level by level
 make test     # unit, column and matrix tests
 make mutants  # 30 drawn one-line faults against their unit tests
-make formal   # SymbiYosys proofs (not in CI)
+make formal   # SymbiYosys proofs
 make test-top # top-level tests at 64 x 64 and one at 192 x 224 (not in CI)
 make perf     # long statistics runs for the targets (not in CI, needs SciPy)
 ```
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants`. `make perf` installs SciPy from PyPI for the loss model.
+CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
+`make mutants` and `make formal`. `make perf` installs SciPy from PyPI for the loss model.
 `make pnr` and `make synth` do not exist yet.
 
 ## Layout of the repository
