@@ -665,7 +665,9 @@ All four lanes run in step and always transmit.
 
 - In each slot the active lanes (1, 2 or 4 by ``lane_mode``) take the next
   blocks of the FIFO in lane order, lane 0 first. A lane for which no block is
-  waiting sends an idle block. Inactive lanes send idle blocks.
+  waiting sends an idle block. Inactive lanes send idle blocks. Lanes take
+  their blocks on successive clocks of a slot, so a later lane can carry a
+  block that arrived after an earlier lane went idle.
 - Every ``marker_period`` slots every lane sends a marker block in the same
   slot, with its lane number, the lane mode and a marker count that increments
   by one per marker. Values below 16 act as 16.

@@ -8,13 +8,22 @@ runs in ``make test`` and is reported, but does not fail the run.
 Failing tests
 -------------
 
-- The top-level tests (``top_*``, run by ``make test-top``) are not in CI.
-  Each builds the whole 64 x 64 chip, which took over ten minutes per test on
-  the development machine, and seventeen of them do not fit the CI budget. They
-  were still being brought up when this landed: the main path stopped on the
-  core assertion ``a_no_match_after_token`` in the first clocks after reset
-  (random initial state before the reset reaches the cores), and no top-level
-  test is known to pass.
+- The top-level tests (``top_*``, run by ``make test-top``) are not in CI and
+  none has passed the test runner. A Verilator build of the 64 x 64 top grew
+  past 9 GB and did not finish in 57 minutes on the development machine. At
+  16 x 16 with the design's assertions switched off, ``top_main``, ``top_regs``,
+  ``top_calib``, ``top_expiry``, ``top_dr2``, ``top_dr5``, ``top_dr7``,
+  ``top_dr8`` and ``top_ecr_bcr`` passed once. ``top_burst``, ``top_cmd_slip``,
+  ``top_dr3`` and ``top_bcid_wrap`` had testbench faults that were fixed but not
+  run again, ``top_ecr_tags`` cannot exhaust the tags at 16 x 16, ``top_reset``
+  fails (below), and ``top_dr1`` and ``top_large`` have not run.
+- Assertions fire at power-on. With random initial state and ``rst_ni`` low
+  before the first clock edge, ``a_one_answer`` in ``omr_column`` (and earlier
+  ``a_no_match_after_token`` in the core readout) fail on the first edge,
+  because the distributed reset flops have not yet been cleared.
+- Crossing 0 is not sampled. Pulses held high through reset release are
+  stamped in crossing 1 instead of crossing 0, which the specification
+  requires. ``top_reset`` shows it.
 - The mutant rows of ``omr_core``, ``omr_core_config`` and ``omr_column`` name a
   test ``core`` that does not exist, so they are reported as not run.
 

@@ -14,6 +14,7 @@ class omr_cmd_source;
   int preamble_slots;
   bit [15:0] fill_frame;
   bit current_is_fill;
+  bit current_is_flexible;
   int triggers_scheduled;
   int trigger_collisions;
 
@@ -41,12 +42,16 @@ class omr_cmd_source;
       current_slot++;
       bit_position = 0;
       current_is_fill = 0;
+      current_is_flexible = 0;
       if (slot_frame.exists(current_slot)) begin
         current_frame = slot_frame[current_slot];
         slot_frame.delete(current_slot);
         slot_is_trigger.delete(current_slot);
       end else if (current_slot < preamble_slots) current_frame = FRAME_SYNC;
-      else if (flexible.size() > 0) current_frame = flexible.pop_front();
+      else if (flexible.size() > 0) begin
+        current_frame = flexible.pop_front();
+        current_is_flexible = 1;
+      end
       else begin
         current_frame = fill_frame;
         current_is_fill = 1;
@@ -153,6 +158,11 @@ class omr_cmd_source;
   function void push_read(int addr, bit broadcast = 1, int chip = 0);
     push(frame_typed(TI_RDREG, chip_field(broadcast, chip)));
     push(frame_data(8'(addr)));
+  endfunction
+
+  // Register and other queued frames are all sent, scheduled triggers aside.
+  function bit commands_sent();
+    return flexible.size() == 0 && !current_is_flexible;
   endfunction
 
   function bit idle();

@@ -199,7 +199,7 @@
   endtask
 
   task automatic wait_commands();
-    while (!env.source.idle()) @(posedge bx_clk);
+    while (!env.source.commands_sent()) @(posedge bx_clk);
     wait_crossings(4);
   endtask
 

@@ -15,6 +15,7 @@ module tb_top_dr8 #(
   // event-order FIFO. ECR and BCR frames take the few slots left free.
   initial begin
     int first;
+    int slot;
     int marks[$] = '{230, 231, 280, 330, 331, 332, 400};
     int kinds[$] = '{TI_ECR, TI_BCR, TI_BCR, TI_ECR, TI_ECR, TI_BCR, TI_ECR};
     bench_start();
@@ -27,7 +28,7 @@ module tb_top_dr8 #(
 
     first = env.crossing + 30;
     foreach (marks[i]) begin
-      int slot = floor_div(first + marks[i] + 40, 4) + i;
+      slot = floor_div(first + marks[i] + 40, 4) + i;
       while (!env.source.schedule_frame(slot, frame_typed(kinds[i], i))) slot++;
     end
     for (int n = first; n < first + 480; n++) void'(trigger_at(n));
