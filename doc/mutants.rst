@@ -138,7 +138,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign read_o = emit_record ? (REGIONS_PER_CORE'(2) << target) : '0;``
      - column
-     - not run
+     - killed (check)
    * - M04
      - matrix
      - data
@@ -148,17 +148,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign side_return[side] = station_q[1];``
      - matrix
-     - not run: no test matrix
-   * - M05
-     - matrix
-     - data
-     - ``omr_matrix.sv:190``
-     - bit_and_or
-     - ``return_q.rsp <= side_return[0].rsp | side_return[1].rsp;``
-
-       ``return_q.rsp <= side_return[0].rsp & side_return[1].rsp;``
-     - matrix
-     - not run: no test matrix
+     - killed (check, now line 177)
    * - M06
      - pixel_region
      - data
@@ -278,7 +268,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``end else if (!(take_desc)) begin``
      - event_builder
-     - killed (check, now line 137)
+     - killed (check, now line 141)
    * - M18
      - event_builder
      - data
@@ -288,7 +278,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign room_one = (event_limit_i != '0) || (trailer_q.count < event_limit_i);``
      - event_builder
-     - killed (assertion, now line 182)
+     - killed (assertion, now line 186)
    * - M19
      - event_builder
      - control
@@ -298,7 +288,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``if (!(push_ready)) begin``
      - event_builder
-     - killed (check, now line 261)
+     - killed (check, now line 265)
    * - M20
      - event_builder
      - data
@@ -308,7 +298,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``trailer_d.timeout = 1'b0;``
      - event_builder
-     - killed (check, now line 312)
+     - killed (check, now line 316)
    * - M21
      - trigger_manager
      - control
@@ -368,7 +358,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``phase_q <= bx_strobe_i ? phase_q + 1'b1 : '0;``
      - lanes
-     - killed (assertion)
+     - line gone: rtl/periph/omr_lanes.sv:37 no longer reads as drawn
    * - M27
      - formatter
      - control
