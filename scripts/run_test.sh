@@ -4,6 +4,10 @@
 # rtl/omr_rtl.f or of the list named in rtl.f) and optional plusargs in args.
 # OMR_RTL_ROOT builds against a copy of rtl/, OMR_TEST_BUILD moves the build.
 # Tests with the same sources, top and flags share one build.
+# A file core_library in the test folder builds omr_core once as a Verilator
+# library (buffer depth from -GBUFFER_DEPTH in vflags) and links every core
+# instance to it. Verilator otherwise schedules each core instance on its own,
+# and its hierarchical build ignores blocks that have parameters.
 set -euo pipefail
 name=$1
 seed=${2:-1}
@@ -40,21 +44,54 @@ rm -f "$lists"
 sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h; grep -h '^+incdir+' "$build/rtl.f" "$build/files.f" |
   sed 's/^+incdir+//' | while read -r include; do ls "$include"/*.svh 2>/dev/null; done) | sort -u)
 stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
+common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
+jobs=${OMR_BUILD_JOBS:-$(nproc)}
+rtl_list=$build/rtl.f
+libs=""
+
+# CORE LIBRARY
+if [ -f "$dir/core_library" ]; then
+  depth=$(echo "$vflags" | grep -oP -- '-GBUFFER_DEPTH=\K[0-9]+' || echo 8)
+  core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
+  grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/rtl.f" >"$build/core.f"
+  grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
+  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $common_flags") | sha1sum | cut -c1-16)
+  core_objects=$root/build/objects/omr_core-$core_key
+  [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
+  mkdir -p "$core_objects"
+  (
+    flock 8
+    if [ ! -f "$core_objects/libomr_core.a" ]; then
+      verilator --cc --build --lib-create omr_core --top-module omr_core -GBUFFER_DEPTH="$depth" \
+        $common_flags -j "$jobs" --Mdir "$core_objects" -f "$build/core.f" >"$build/core_build.log" 2>&1 || {
+        tail -n 40 "$build/core_build.log"
+        rm -f "$core_objects/libomr_core.a"
+        echo "BUILD FAILED: $name (core library)"
+        exit 2
+      }
+    fi
+  ) 8>"$core_objects.lock" || exit 2
+  echo "$core_objects/omr_core.sv" >>"$build/parent.f"
+  rtl_list=$build/parent.f
+  libs="$core_objects/libomr_core.a -Wno-PINNOTFOUND"
+  key=$(echo "$key $core_key" | sha1sum | cut -c1-16)
+  [ -z "${OMR_TEST_BUILD:-}" ] && objects=$root/build/objects/$top-$key && mkdir -p "$objects"
+fi
+
 (
   flock 9
   if [ "$(cat "$objects/stamp" 2>/dev/null)" != "$stamp" ]; then
     rm -f "$objects/stamp"
-    verilator --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique \
-      -j "$(nproc)" --Mdir "$objects" --top-module "$top" \
-      -f "$build/rtl.f" -f "$build/files.f" $vflags >"$build/build.log" 2>&1 || {
+    verilator --binary $common_flags \
+      -j "$jobs" --Mdir "$objects" --top-module "$top" \
+      -f "$rtl_list" -f "$build/files.f" $vflags $libs >"$build/build.log" 2>&1 || {
       tail -n 40 "$build/build.log"
       echo "BUILD FAILED: $name"
       exit 2
     }
     echo "$stamp" >"$objects/stamp"
   fi
-) 9>"$objects.lock"
+) 9>"$objects.lock" || exit 2
 
 cd "$build"
 timeout 1200 "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $args 2>&1 | tee "$build/run.log"
