@@ -1,7 +1,7 @@
 OMR_ROOT := $(CURDIR)
 export OMR_ROOT
 
-.PHONY: all lint test test-top elab mutants formal perf clean
+.PHONY: all lint test test-top elab mutants formal perf synth gate clean
 
 all: lint elab test
 
@@ -12,7 +12,10 @@ elab:
 	scripts/elab.sh
 
 test:
-	scripts/run_tests.sh
+	OMR_COVERAGE=1 scripts/run_tests.sh
+
+coverage:
+	scripts/coverage.sh
 
 test-top:
 	TOP_TESTS=1 scripts/run_tests.sh
@@ -26,6 +29,12 @@ formal:
 perf:
 	python3 -m pip install --quiet scipy
 	scripts/perf.sh
+
+synth:
+	syn/synth.sh
+
+gate:
+	dv/gate/run.sh gate_reset
 
 clean:
 	rm -rf build

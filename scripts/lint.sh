@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # slang lints the whole top at full size and at 64 x 64. Verilator -Wall lints
-# the periphery and the core at full size and the whole top at 2 x 2 cores.
-# Verilator's run time grows with the number of cores (about ten seconds per
-# core), so its whole-top run uses the smallest matrix that still builds every
-# level of the hierarchy.
+# the periphery, the core at every buffer depth tested, the whole top at 2 x 2
+# cores, and the whole top at 64 x 64 and full size with each core replaced by
+# the wrapper of its Verilator library. Verilator lints every core instance on
+# its own (about ten seconds each), so the core body is linted once by itself.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
@@ -36,9 +36,49 @@ slang_lint() {
   fi
 }
 
+# CORE WRAPPER
+# The library wrapper has the core's ports and no body. It is generated, so
+# only its own file is waived.
+core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
+grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/omr_top.f" >"$build/core.f"
+grep -v -E -- "$core_files" "$build/omr_top.f" >"$build/parent.f"
+rm -rf "$build/core_library"
+if verilator --cc --lib-create omr_core --top-module omr_core -Wno-fatal -Wno-lint -Wno-style \
+  --Mdir "$build/core_library" -f "$build/core.f" >"$build/core_library.log" 2>&1 &&
+  [ -f "$build/core_library/omr_core.sv" ]; then
+  printf '`verilator_config\nlint_off -file "*/core_library/omr_core.sv"\n' >"$build/core_library.vlt"
+  echo "$build/core_library/omr_core.sv" >>"$build/parent.f"
+  wrapper="$build/core_library.vlt -Wno-PINNOTFOUND"
+else
+  echo "lint verilator core wrapper: FAILED"
+  status=1
+  wrapper=""
+fi
+
+split_lint() {
+  local name=$1 params=$2
+  if [ -z "$wrapper" ]; then
+    echo "lint verilator $name: FAILED (no core wrapper)"
+    status=1
+    return
+  fi
+  if timeout 900 verilator --lint-only -Wall $params $wrapper --top-module omr_top \
+    "$root/rtl/lint/waivers.vlt" -f "$build/parent.f" >"$build/verilator_$name.log" 2>&1; then
+    echo "lint verilator $name: clean"
+  else
+    grep -E "^%(Warning|Error)" "$build/verilator_$name.log" | head -n 40
+    echo "lint verilator $name: FAILED"
+    status=1
+  fi
+}
+
 slang_lint full "-GCORE_ROWS=48 -GCORE_COLS=56"
 slang_lint small "-GCORE_ROWS=8 -GCORE_COLS=8"
 verilator_lint periphery omr_periphery "-GCORE_ROWS=48 -GCORE_COLS=56"
 verilator_lint core omr_core ""
+verilator_lint core_depth4 omr_core "-GBUFFER_DEPTH=4"
+verilator_lint core_depth16 omr_core "-GBUFFER_DEPTH=16"
 verilator_lint top_2x2 omr_top "-GCORE_ROWS=2 -GCORE_COLS=2"
+split_lint top_8x8 "-GCORE_ROWS=8 -GCORE_COLS=8"
+split_lint top_full "-GCORE_ROWS=48 -GCORE_COLS=56"
 exit $status

@@ -8,6 +8,8 @@
 # library (buffer depth from -GBUFFER_DEPTH in vflags) and links every core
 # instance to it. Verilator otherwise schedules each core instance on its own,
 # and its hierarchical build ignores blocks that have parameters.
+# OMR_COVERAGE=1 adds line, branch and cover-point coverage (outside dv/ and
+# the exclusions of dv/coverage/exclusions.vlt) and writes coverage.dat.
 set -euo pipefail
 name=$1
 seed=${2:-1}
@@ -23,10 +25,18 @@ args=""
 vflags=""
 [ -f "$dir/vflags" ] && vflags=$(cat "$dir/vflags")
 
+common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
+run_flags=""
+if [ "${OMR_COVERAGE:-0}" = 1 ]; then
+  common_flags="$common_flags --coverage-line --coverage-user $root/dv/coverage/exclusions.vlt"
+  run_flags="+verilator+coverage+file+coverage.dat"
+  common_key=$(sha1sum <"$root/dv/coverage/exclusions.vlt" | cut -c1-16)
+fi
+
 lists=$(mktemp)
 "$root/scripts/flatten_list.sh" "$rtl_list" >"$lists.rtl"
 "$root/scripts/flatten_list.sh" "$dir/files.f" >"$lists.files"
-key=$( (cat "$lists.rtl" "$lists.files"; echo "$top $vflags") | sha1sum | cut -c1-16)
+key=$( (cat "$lists.rtl" "$lists.files"; echo "$top $vflags $common_flags ${common_key:-}") | sha1sum | cut -c1-16)
 if [ -n "${OMR_TEST_BUILD:-}" ]; then
   build=$OMR_TEST_BUILD
   objects=$build/obj
@@ -44,7 +54,6 @@ rm -f "$lists"
 sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h; grep -h '^+incdir+' "$build/rtl.f" "$build/files.f" |
   sed 's/^+incdir+//' | while read -r include; do ls "$include"/*.svh 2>/dev/null; done) | sort -u)
 stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
-common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 jobs=${OMR_BUILD_JOBS:-$(nproc)}
 rtl_list=$build/rtl.f
 libs=""
@@ -55,7 +64,7 @@ if [ -f "$dir/core_library" ]; then
   core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
   grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/rtl.f" >"$build/core.f"
   grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
-  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $common_flags") | sha1sum | cut -c1-16)
+  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $common_flags ${common_key:-}") | sha1sum | cut -c1-16)
   core_objects=$root/build/objects/omr_core-$core_key
   [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
   mkdir -p "$core_objects"
@@ -94,7 +103,8 @@ fi
 ) 9>"$objects.lock" || exit 2
 
 cd "$build"
-timeout 1200 "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $args 2>&1 | tee "$build/run.log"
+rm -f coverage.dat
+timeout 1200 "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $run_flags $args 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" || ! grep -q "^TEST PASSED" "$build/run.log"; then
   echo "TEST FAILED: $name"

@@ -7,6 +7,7 @@ jobs=${TEST_JOBS:-4}
 results=$root/build/tests/results
 rm -rf "$results"
 mkdir -p "$results"
+[ "${OMR_COVERAGE:-0}" = 1 ] && touch "$results/coverage_run"
 known=$(grep -oP '^- Test ``\K[a-z0-9_]+' "$root/doc/known_issues.rst" 2>/dev/null || true)
 # Top-level tests (top_*) build the whole 64 x 64 chip, about ten minutes each,
 # so they run in make test-top and not here.
