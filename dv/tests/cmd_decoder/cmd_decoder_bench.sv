@@ -1029,6 +1029,143 @@ module cmd_decoder_bench #(
     end
   endtask
 
+  // Every window that two valid frames show at a wrong alignment, searched by
+  // a decoder that locks on one sync frame. The walk is cut after each sync
+  // frame, which locks, and the next run starts with that frame less its first
+  // bit, so only its wrong alignments are searched.
+  task automatic test_false_lock();
+    cmd_window_order        walk;
+    bit                     wanted          [int];  // offset above the window bits
+    bit                     presented       [int];
+    bit                     tails           [int];
+    bit                     heads           [int];
+    int                     count;
+    int                     expected_count;
+    int                     missing;
+    int                     extra;
+    int                     runs;
+    int                     position;
+    int                     offset;
+    logic            [63:0] pending;
+    int                     pending_bits;
+    logic            [ 3:0] next_nibble;
+    logic            [15:0] window;
+    int                     sent_bits;
+    int                     close_bit;
+    int                     crossing;
+    bit                     expected_locked;
+    string                  failure;
+    string                  stream_failure;
+    begin_test("false_lock");
+    walk           = new();
+    count          = walk.frames.size();
+    expected_count = (TRIGGER_TYPES + 2 + 8) * DATA_VALUES + 3 * DATA_VALUES / 2 + 2;
+    check(count == expected_count, $sformatf("%0d valid frames, not %0d", count, expected_count));
+    check(walk.frames[0] == FRAME_SYNC, "sync frame differs from its symbols");
+
+    // Windows at offsets 1 to 15 into any two valid frames
+    for (int shift = 1; shift < FRAME_BITS; shift++) begin
+      tails.delete();
+      heads.delete();
+      foreach (walk.frames[f]) begin
+        tails[walk.frames[f]&((1<<(FRAME_BITS-shift))-1)] = 1'b1;
+        heads[walk.frames[f]>>(FRAME_BITS-shift)] = 1'b1;
+      end
+      foreach (tails[tail]) begin
+        foreach (heads[head]) wanted[(shift<<FRAME_BITS)|(tail<<shift)|head] = 1'b1;
+      end
+    end
+
+    runs     = 0;
+    position = 0;
+    while (position < walk.order.size() - 1) begin
+      cycles_at_test = cycles;
+      runs++;
+      failure        = "";
+      stream_failure = "";
+
+      @(negedge clk);
+      rst_n           = 1'b0;
+      bx_strobe       = 1'b0;
+      chip_id         = '0;
+      lock_syncs      = 4'd1;
+      unlock_invalids = 4'd1;
+      repeat (2) @(negedge clk);
+      rst_n        = 1'b1;
+
+      // Leading sync frame without its first bit
+      pending      = 64'(FRAME_SYNC[14:0]);
+      pending_bits = FRAME_BITS - 1;
+      close_bit    = -1;
+      sent_bits    = 0;
+      window       = '0;
+      crossing     = 0;
+
+      forever begin
+        // Frames up to the closing sync frame, then idle frames
+        while (pending_bits < NIBBLE_BITS) begin
+          if (close_bit >= 0) begin
+            pending = {pending[47:0], FRAME_IDLE};
+          end else begin
+            position++;
+            pending = {pending[47:0], walk.frames[walk.order[position]]};
+            if (walk.order[position] == 0) close_bit = sent_bits + pending_bits + FRAME_BITS - 1;
+          end
+          pending_bits += FRAME_BITS;
+        end
+        next_nibble = pending[pending_bits-1-:NIBBLE_BITS];
+        pending_bits -= NIBBLE_BITS;
+
+        // Windows the decoder searches, and the sync frame only where it was sent
+        for (int i = NIBBLE_BITS - 1; i >= 0; i--) begin
+          window = {window[14:0], next_nibble[i]};
+          offset = (sent_bits + 2) % FRAME_BITS;
+          if (sent_bits >= FRAME_BITS - 1 && (close_bit < 0 || sent_bits <= close_bit)) begin
+            if (offset != 0) presented[(offset<<FRAME_BITS)|window] = 1'b1;
+            if (window == FRAME_SYNC && sent_bits != close_bit && stream_failure == "") begin
+              stream_failure = $sformatf("sync frame in the stream at bit %0d", sent_bits);
+            end
+          end
+          sent_bits++;
+        end
+
+        // Sample the outcome of the previous nibble, then strobe this one
+        nibble = next_nibble;
+        #10;
+        expected_locked = close_bit >= 0 && close_bit < crossing * NIBBLE_BITS;
+        if ((locked !== expected_locked || observed !== '0 || seu !== 1'b0) && failure == "") begin
+          failure = $sformatf(
+              "crossing %0d: locked_o %0b, expected %0b, outputs %s",
+              crossing,
+              locked,
+              expected_locked,
+              describe(
+                  observed
+              )
+          );
+        end
+        if (expected_locked) break;
+        #60;
+        bx_strobe = 1'b1;
+        #10;
+        bx_strobe = 1'b0;
+        crossing++;
+      end
+      check(stream_failure == "", $sformatf("run %0d: %s", runs, stream_failure));
+      check(failure == "", $sformatf("run %0d: %s", runs, failure));
+    end
+
+    missing = 0;
+    extra   = 0;
+    foreach (wanted[key]) missing += !presented.exists(key);
+    foreach (presented[key]) extra += !wanted.exists(key);
+    check(missing == 0 && extra == 0, $sformatf(
+          "%0d of %0d windows not searched, %0d unexpected", missing, wanted.size(), extra));
+    check(runs == walk.runs, $sformatf("%0d runs, the walk has %0d", runs, walk.runs));
+    $display("false lock: %0d valid frames, %0d frames in %0d runs, %0d windows", count,
+             walk.order.size(), runs, presented.size());
+  endtask
+
   // RANDOM STREAMS
   function automatic void random_stream(cmd_source source, cmd_cfg_t cfg, int frames, bit impaired);
     int ours;
@@ -1153,6 +1290,7 @@ module cmd_decoder_bench #(
     if (SUITE == "random") begin
       test_random();
     end else begin
+      test_false_lock();
       test_lock_offsets();
       test_lock_in_a_row();
       test_frame_types();

@@ -73,6 +73,16 @@ package cmd_tb_pkg;
     return -1;
   endfunction
 
+  // Data values the specification accepts for each assigned type
+  function automatic bit data_accepted(int type_id, int value);
+    if (value < 0) return 1'b0;
+    if (type_id == TYPE_SYNC) return value == VALUE_SYNC;
+    if (type_id == TYPE_IDLE) return value == VALUE_IDLE;
+    if (value >= DATA_VALUES) return 1'b0;
+    if (type_id inside {TYPE_CAL, TYPE_WRREG, TYPE_RDREG}) return value[0] == 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic int chip_value(bit broadcast, int chip);
     return (int'(broadcast) << 4) | ((chip & 7) << 1);
   endfunction
@@ -306,12 +316,7 @@ package cmd_tb_pkg;
     endfunction
 
     function bit data_ok(int type_id, int value);
-      if (value < 0) return 1'b0;
-      if (type_id == TYPE_SYNC) return value == VALUE_SYNC;
-      if (type_id == TYPE_IDLE) return value == VALUE_IDLE;
-      if (value >= DATA_VALUES) return 1'b0;
-      if (type_id inside {TYPE_CAL, TYPE_WRREG, TYPE_RDREG}) return value[0] == 1'b0;
-      return 1'b1;
+      return data_accepted(type_id, value);
     endfunction
 
     function void post(int crossing, cmd_out_t out);
@@ -447,6 +452,91 @@ package cmd_tb_pkg;
           step(bits.size() - 1);
         end
         locked_after[x] = locked;
+      end
+    endfunction
+  endclass
+
+  // WINDOW ORDER
+  // A window at offset 1 to 8 into two frames depends only on the first frame
+  // and the type symbol of the second, and one at offset 8 to 15 only on the
+  // data symbol of the first and on the second frame. The order puts every
+  // valid frame before every assigned type symbol and after every data symbol,
+  // so it shows every window that two valid frames can show, at its offset.
+  // Frame 0 is the sync frame, which ends one run and starts the next.
+  class cmd_window_order;
+    logic [15:0] frames [$];
+    int          type_of[$];
+    int          data_of[$];
+    int          order  [$];
+    int          runs;
+
+    function void add_frame(int type_id, int value);
+      frames.push_back({TYPE_SYMBOL[type_id], DATA_SYMBOL[value]});
+      type_of.push_back(type_id);
+      data_of.push_back(value);
+    endfunction
+
+    function new();
+      bit need_type  [];  // frame, then the type after it
+      bit need_data  [];  // data symbol, then the frame after it
+      int open_type  [];  // needs left per frame
+      int open_data  [];  // needs left per data symbol
+      int count;
+      int remaining;
+      int current;
+      int best;
+      int best_score;
+      int score;
+
+      add_frame(TYPE_SYNC, VALUE_SYNC);
+      for (int type_id = 0; type_id < ASSIGNED_TYPES; type_id++) begin
+        for (int value = 0; value < ASSIGNED_DATA; value++) begin
+          if (type_id != TYPE_SYNC && data_accepted(type_id, value)) add_frame(type_id, value);
+        end
+      end
+      count     = frames.size();
+      need_type = new[count * ASSIGNED_TYPES];
+      need_data = new[ASSIGNED_DATA * count];
+      open_type = new[count];
+      open_data = new[ASSIGNED_DATA];
+      foreach (need_type[i]) need_type[i] = 1'b1;
+      foreach (need_data[i]) need_data[i] = 1'b1;
+      foreach (open_type[i]) open_type[i] = ASSIGNED_TYPES;
+      foreach (open_data[i]) open_data[i] = count;
+      remaining = count * ASSIGNED_TYPES + ASSIGNED_DATA * count;
+
+      // Greedy walk, preferring the frame that meets the most needs and then
+      // the one with the most needs of its own. Once all are met the walk
+      // closes its run with the sync frame.
+      current = 0;
+      runs    = 0;
+      order.push_back(0);
+      while (remaining > 0 || current != 0) begin
+        best       = 0;
+        best_score = -1;
+        for (int next = 0; next < count && remaining > 0; next++) begin
+          score = 4096 * (int'(need_type[current*ASSIGNED_TYPES+type_of[next]]) +
+                          int'(need_data[data_of[current]*count+next])) +
+              open_type[next] + open_data[data_of[next]];
+          if (score > best_score) begin
+            best       = next;
+            best_score = score;
+          end
+        end
+
+        if (need_type[current*ASSIGNED_TYPES+type_of[best]]) begin
+          need_type[current*ASSIGNED_TYPES+type_of[best]] = 1'b0;
+          open_type[current]--;
+          remaining--;
+        end
+        if (need_data[data_of[current]*count+best]) begin
+          need_data[data_of[current]*count+best] = 1'b0;
+          open_data[data_of[current]]--;
+          remaining--;
+        end
+        order.push_back(best);
+        current = best;
+        if (best == 0) runs++;
       end
     endfunction
   endclass
