@@ -46,7 +46,15 @@ rm -rf "$build/core_library"
 if verilator --cc --lib-create omr_core --top-module omr_core -Wno-fatal -Wno-lint -Wno-style \
   --Mdir "$build/core_library" -f "$build/core.f" >"$build/core_library.log" 2>&1 &&
   [ -f "$build/core_library/omr_core.sv" ]; then
-  printf '`verilator_config\nlint_off -file "*/core_library/omr_core.sv"\n' >"$build/core_library.vlt"
+  # The wrapper drives every output from every input and has no parameters,
+  # so the column around it shows a false ready loop and an unused depth. The
+  # whole-body lint at 2 x 2 cores checks both for real.
+  cat >"$build/core_library.vlt" <<'VLT'
+`verilator_config
+lint_off -file "*/core_library/omr_core.sv"
+lint_off -rule UNOPTFLAT -file "*/rtl/matrix/omr_column.sv" -match "*bus_ready*"
+lint_off -rule UNUSEDPARAM -file "*/rtl/matrix/omr_column.sv" -match "*BUFFER_DEPTH*"
+VLT
   echo "$build/core_library/omr_core.sv" >>"$build/parent.f"
   wrapper="$build/core_library.vlt -Wno-PINNOTFOUND"
 else
