@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # slang lints the whole top at full size and at 64 x 64. Verilator -Wall lints
 # the periphery, the core at every buffer depth tested, the whole top at 2 x 2
-# cores, and the whole top at 64 x 64 and full size with each core replaced by
+# cores, and the whole top at 64 x 64 and 192 x 224 with each core replaced by
 # the wrapper of its Verilator library. Verilator lints every core instance on
 # its own (about ten seconds each), so the core body is linted once by itself.
+# The full-size top with wrappers needs over 6 GB and 6 minutes, so slang alone
+# lints it at full size.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
@@ -88,5 +90,5 @@ verilator_lint core_depth4 omr_core "-GBUFFER_DEPTH=4"
 verilator_lint core_depth16 omr_core "-GBUFFER_DEPTH=16"
 verilator_lint top_2x2 omr_top "-GCORE_ROWS=2 -GCORE_COLS=2"
 split_lint top_8x8 "-GCORE_ROWS=8 -GCORE_COLS=8"
-split_lint top_full "-GCORE_ROWS=48 -GCORE_COLS=56"
+split_lint top_24x28 "-GCORE_ROWS=24 -GCORE_COLS=28"
 exit $status
