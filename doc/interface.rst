@@ -165,7 +165,8 @@ cycles), 4 and 2. Along each cycle, starting from its smallest member, even
 rotations form the type class and odd rotations the data class, 35 symbols
 each. Neighbours on a cycle are in opposite classes, so after a one-bit slip
 every later symbol either loses its weight or becomes a symbol of the other
-class. ``scripts/gen_symbols.py`` writes the table into ``omr_symbols_pkg``.
+class. ``scripts/gen_symbols.py`` writes the table into ``omr_symbols_pkg``,
+with the type symbols in the order of the table below.
 
 .. list-table:: Type symbols
    :header-rows: 1
@@ -174,10 +175,11 @@ class. ``scripts/gen_symbols.py`` writes the table into ``omr_symbols_pkg``.
      - Symbol
      - Data symbol carries
    * - ``TRIGGER_p`` (p = 1 to 15)
-     - type class entries 0 to 14, in ascending order
+     - 8'h5C for p = 1, type-class entries 1 to 14 in ascending order for
+       p = 2 to 15
      - trigger tag, 5 bits
    * - ``SYNC``
-     - 8'h5C
+     - 8'h0F
      - must be ``SYNC_DATA`` (8'hE2)
    * - ``IDLE``
      - 8'h6C
@@ -205,19 +207,23 @@ Data value ``v`` (0 to 31) is data-class entry ``v`` in ascending order. Entries
 32 and 33 are ``SYNC_DATA`` and ``IDLE_DATA``. Type-class entries 30 to 34 and
 data-class entry 34 are unassigned.
 
+No valid frame, whatever its data, is a rotation of the sync frame, and the 16
+bits at any of the 15 wrong alignments across two consecutive valid frames
+never equal the sync frame. A decoder searching a stream of valid frames can
+therefore lock only at the frame alignment. The generator fails if the table
+loses this property.
+
 The chip field is the data value ``{broadcast, chip_id[2:0], 0}``. A command
 with the chip field is executed when ``broadcast`` is set or ``chip_id``
 equals ``chip_id_i``, and otherwise ignored without being counted.
 
 ECR and BCR accept the data values 0 to 31, and the host sends them with value
-0. ECR with data value 1 is the sync frame rotated by nine bits, so a stream of
-those frames could lock a searching decoder at a wrong alignment. ``SYNC_DATA``,
-``IDLE_DATA`` and the unassigned data symbol are valid only where the table
-names them, and a chip field with bit 0 set is invalid. A ``WRREG`` or ``RDREG``
-frame for another chip still opens a register command, which takes its ``DATA``
-frames and is then discarded, so those frames are not stray. A header abandons
-an incomplete command and counts in ``CMD_PROTOCOL`` whichever chips the two
-address.
+0. ``SYNC_DATA``, ``IDLE_DATA`` and the unassigned data symbol are valid only
+where the table names them, and a chip field with bit 0 set is invalid. A
+``WRREG`` or ``RDREG`` frame for another chip still opens a register command,
+which takes its ``DATA`` frames and is then discarded, so those frames are not
+stray. A header abandons an incomplete command and counts in ``CMD_PROTOCOL``
+whichever chips the two address.
 
 Frames
 ~~~~~~
@@ -540,6 +546,10 @@ high, stays high with stable data until the word moves. The hits lost in one
 crossing arrive over up to ``CORE_ROWS + 1`` clocks, and the periphery adds
 every clock's count.
 
+The valid bit, the token flag and the tag of a word are triplicated in every
+column stage, and ``down_valid_o`` is the voted main valid bit. A corrected copy
+never changes the word at the port, so the rule above holds through an upset.
+
 Event builder
 -------------
 
@@ -549,15 +559,16 @@ it takes records until the root token of that tag and closes the event.
 - A token or record whose tag differs from the descriptor's sets the
   ``tag_error`` flag of the event.
 - Records beyond ``event_limit`` are drained and dropped, and the event is
-  flagged ``truncated``. An ``event_limit`` of zero means no limit.
+  flagged ``truncated``. An ``event_limit`` of zero means no limit, and the
+  limit can be set up to 65535.
 - A record whose column, core row and region equal those of the previous
   record of the same event is dropped, counted in ``DUPLICATES`` and the event
   flagged ``duplicate``.
 - A record with the ``stale`` flag sets the event's ``stale`` flag.
 - An event not closed within ``watchdog_limit`` crossings of its descriptor
   reaching the head of the FIFO, not counting crossings in which the output was
-  back-pressured, is flagged ``timeout`` and counted. A limit of zero disables
-  the watchdog.
+  back-pressured, is flagged ``timeout``, counted and closed as described
+  under Watchdog recovery. A limit of zero disables the watchdog.
 
 An empty or coalesced descriptor closes at once as a header and a trailer.
 
@@ -575,6 +586,49 @@ An empty or coalesced descriptor closes at once as a header and a trailer.
 - An empty descriptor with a count above one, or with the coalesced flag, is a
   run entry. A count of zero is taken as one.
 - The tag is released one clock after the trailer enters the output register.
+
+Watchdog recovery
+~~~~~~~~~~~~~~~~~
+
+A tagged event that is still open when its watchdog count reaches
+``watchdog_limit`` is closed at once, and the readout is flushed. This recovers
+from a token or a record lost on its way, for example by two upsets in the
+copies of one triplicated bit, without a chip reset. R is the clock in which
+the builder decides the timeout.
+
+1. At R the builder sends the trailer of the open event with ``timeout`` set
+   and counts it in ``WATCHDOG_EVENTS``. From R to A it drops every root beat,
+   and the tag pool grants no tag.
+2. A trigger in this window gets an empty event with its own L1ID, as when no
+   tag is free. A tag released in the window goes back to the pool but is not
+   granted.
+3. The trigger manager launches ``flush`` on the broadcast spine in the first
+   phase 5 after R (clock L). Every tagged trigger was launched at or before R,
+   so it reaches the regions before the flush.
+4. The flush reaches every column head and core at A = L + ``BCAST_LATENCY``. A
+   periphery copy, delayed to the same depth, reaches every end-of-column FIFO
+   and merge node at A. On the edge that ends clock A the regions release every
+   triggered entry without a record, the readouts drop their token, and the
+   column stages, head queues and delay lines, end-of-column FIFOs and merge
+   nodes are emptied. Entries not yet triggered are kept.
+5. Without waiting for records, the builder closes in order as many
+   descriptors as the event-order FIFO held at R. A tagged one closes as a
+   header and a trailer flagged ``timeout``, is counted in ``WATCHDOG_EVENTS``
+   and releases its tag. An empty one closes as usual. Root beats after A are
+   kept for the events that follow.
+6. From A + 1 the pool grants tags again.
+
+A tag granted after the flush is broadcast after it, and no triggered entry,
+token or word from before the flush survives it, so no hit can enter another
+event. Records of the timed-out event that reached the root before R stay in
+it. The pool is blocked for at most ``PHASES`` + ``BCAST_LATENCY`` + 1 clocks
+(17), and each flushed descriptor costs two output beats, at most
+``EVENT_FIFO_DEPTH`` of them.
+
+A ``watchdog_limit`` shorter than the drain time of a healthy event flushes
+healthy events. Their data is lost and counted, but the readout keeps running.
+An upset of the unprotected ``flush`` bit on the spine clears the matrix
+without a timeout. The events it empties time out and are flushed in turn.
 
 Blocks and event format
 -----------------------
@@ -601,8 +655,8 @@ control payload (bits 63:56) is its type.
        [15:14] position, [13] empty, [12] coalesced
    * - trailer
      - 8'h87
-     - [55:53] chip ID, [52:37] L1ID, [36:25] record count, [24] truncated,
-       [23] duplicate, [22] timeout, [21] stale, [20] tag error
+     - [55:53] chip ID, [52:37] L1ID, [36:21] record count, [20] truncated,
+       [19] duplicate, [18] timeout, [17] stale, [16] tag error
    * - readback
      - 8'h99
      - [55:53] chip ID, [52:45] address, [44:29] data
@@ -636,7 +690,9 @@ records has no data blocks.
 For the first record the previous column is zero. Every field is written most
 significant bit first, so the hit map sends pixel 3 first. A record code is 9
 to 38 bits. The record count of the trailer is the number of records coded in
-the event's data blocks, modulo 4096.
+the event's data blocks. Every event fits, because a region holds at most one
+entry per tag and the largest matrix therefore yields at most 43,008 records per
+event, fewer than 65,536.
 
 Service blocks
 ~~~~~~~~~~~~~~
@@ -718,7 +774,7 @@ and saturate, except the 32-bit lost-hit counter, which wraps.
      - ``EVENT_LIMIT``
      - rw
      - 0
-     - [11:0] records per event, zero for none
+     - [15:0] records per event, zero for none
    * - 0x03
      - ``WATCHDOG``
      - rw
@@ -964,12 +1020,51 @@ Triplication
 ------------
 
 The control state of the command decoder, the trigger and tag manager, the
-event builder and the register file, and the token state of the column heads
-and cores, is held in triplicated registers that are voted and scrubbed every
-cycle. Every correction outside the register file counts in ``SEU_LOGIC``. Data
-storage is not triplicated. The wrapper marks its three copies to be kept, so
-synthesis cannot merge them. Token-state corrections in several cores or
-column heads in one clock count once.
+event builder and the register file is held in triplicated registers that are
+voted and scrubbed every clock. So is every flop that carries a token or its tag
+from the column head to the event builder.
+
+.. list-table:: Triplicated token path
+   :header-rows: 1
+
+   * - Unit
+     - Triplicated state
+   * - column head
+     - broadcast tap (trigger valid and tag), tag queue, queue pointers and
+       delay line
+   * - core
+     - readout token state, column stage valid bits, token flag and tag of
+       both entries
+   * - end-of-column FIFO
+     - pointers, fill level, held beat, token flag and tag of every stored word
+   * - merge node
+     - phase, output valid bits, beat valid bits and token flags of both entries
+   * - event builder
+     - control state with the tag being drained, run, trailer, watchdog,
+       release pulse and released tag
+
+Record data (stale flag, core row, region, column, hit map and ToT) is not
+protected. Neither are the tags inside the merge tree, because no node compares
+them. An upset there can change a record or set the event's ``tag_error`` flag,
+but it cannot move a word into another event or stop the readout. The trigger
+fields of the spine and of the core broadcast registers are not protected
+either, and the register file holds its own data storage.
+
+We triplicate the token path rather than protect it with a SEC-DED code. Over
+the 2,688 column stages the area difference is well under 0.1 % of the matrix,
+and a vote is one gate level, so no decoder sits on the valid, ready or
+token-take paths. Valid and ready remain flop outputs behind the vote. The
+wrapper marks its three copies to be kept, so synthesis cannot merge them.
+
+Every correction outside the register file counts in ``SEU_LOGIC``, once per
+upset. Each copy is rewritten from the vote every clock, so an upset makes the
+copies disagree for exactly one clock, whether the word moves, waits under
+back-pressure or the entry is empty. Cores and column heads report through the
+return chain of their column, and the end-of-column FIFOs and merge nodes
+through a registered OR tree in groups of eight, which is the fifth source of
+``SEU_LOGIC``. Corrections that meet in one OR on the same clock count once.
+Two upsets in the copies of one bit within one clock are not corrected. The
+watchdog recovers the event they break.
 
 Internal interfaces
 -------------------

@@ -156,6 +156,7 @@ module omr_periphery
   logic       [CORE_COLS-1:0] leaf_valid;
   logic       [CORE_COLS-1:0] leaf_ready;
   tree_beat_t [CORE_COLS-1:0] leaf;
+  logic       [CORE_COLS-1:0] eoc_seu;
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_eoc
     omr_eoc_fifo #(
@@ -168,13 +169,16 @@ module omr_periphery
         .col_ready_o (col_ready_o[column]),
         .beat_valid_o(leaf_valid[column]),
         .beat_o      (leaf[column]),
-        .beat_ready_i(leaf_ready[column])
+        .beat_ready_i(leaf_ready[column]),
+        .seu_o       (eoc_seu[column])
     );
   end
 
   logic       root_valid;
   logic       root_ready;
   tree_beat_t root;
+  logic       tree_seu;
+  logic       readout_seu;
 
   omr_merge_tree #(
       .CORE_COLS(CORE_COLS)
@@ -186,7 +190,19 @@ module omr_periphery
       .leaf_ready_o(leaf_ready),
       .root_valid_o(root_valid),
       .root_o      (root),
-      .root_ready_i(root_ready)
+      .root_ready_i(root_ready),
+      .seu_o       (tree_seu)
+  );
+
+  // Column buffers and tree nodes sit along the whole periphery, so their
+  // corrections are gathered in registered groups.
+  omr_seu_gather #(
+      .WIDTH(CORE_COLS + 1)
+  ) u_seu_gather (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .seu_i ({tree_seu, eoc_seu}),
+      .seu_o (readout_seu)
   );
 
   // EVENT BUILDER
@@ -302,7 +318,7 @@ module omr_periphery
     monitor.truncated    = truncated;
     monitor.duplicate    = duplicate;
     monitor.watchdog     = watchdog;
-    monitor.seu          = {matrix_seu_i, builder_seu, trigger_seu, cmd_seu};
+    monitor.seu          = {readout_seu, matrix_seu_i, builder_seu, trigger_seu, cmd_seu};
     monitor.lost_hits    = lost_hits;
     monitor.l1id         = l1id;
     monitor.bcid         = bcid;

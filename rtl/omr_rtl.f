@@ -8,3 +8,5 @@ ${OMR_ROOT}/rtl/wrap/omr_bit_sync.sv
 ${OMR_ROOT}/rtl/wrap/omr_ram_1r1w.sv
 ${OMR_ROOT}/rtl/wrap/omr_fifo.sv
 ${OMR_ROOT}/rtl/wrap/omr_skid.sv
+${OMR_ROOT}/rtl/wrap/omr_tmr_skid.sv
+${OMR_ROOT}/rtl/wrap/omr_seu_gather.sv

@@ -125,7 +125,8 @@ module omr_column_drain_harness
         .own_ready_o  (own_ready[stage]),
         .down_valid_o (bus_valid[stage+1]),
         .down_word_o  (bus_word[stage+1]),
-        .down_ready_i (bus_ready[stage+1])
+        .down_ready_i (bus_ready[stage+1]),
+        .seu_o        ()
     );
 
     always_ff @(posedge clk_i or negedge rst_n) begin
@@ -292,10 +293,18 @@ module omr_column_drain_harness
   logic                        flow_ok;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_peek
-    assign slot_valid[stage][0] = g_stage[stage].u_stage.u_skid.main_valid_q;
-    assign slot_valid[stage][1] = g_stage[stage].u_stage.u_skid.skid_valid_q;
-    assign slot_word[stage][0]  = g_stage[stage].u_stage.u_skid.main_data_q;
-    assign slot_word[stage][1]  = g_stage[stage].u_stage.u_skid.skid_data_q;
+    // The token flag and tag of an entry are the voted guard, not the payload copy.
+    assign slot_valid[stage][0] = g_stage[stage].u_stage.u_skid.valid_q.main;
+    assign slot_valid[stage][1] = g_stage[stage].u_stage.u_skid.valid_q.skid;
+
+    always_comb begin
+      slot_word[stage][0] = g_stage[stage].u_stage.u_skid.main_data_q;
+      slot_word[stage][1] = g_stage[stage].u_stage.u_skid.skid_data_q;
+      {slot_word[stage][0].token, slot_word[stage][0].tag} =
+          g_stage[stage].u_stage.u_skid.main_guard_q;
+      {slot_word[stage][1].token, slot_word[stage][1].tag} =
+          g_stage[stage].u_stage.u_skid.skid_guard_q;
+    end
   end
 
   always_comb begin

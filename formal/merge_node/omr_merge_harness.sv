@@ -161,7 +161,8 @@ module omr_merge_harness
         .right_ready_o(leaf_ready[1]),
         .out_valid_o  (root_valid),
         .out_o        (root),
-        .out_ready_i  (root_ready_i)
+        .out_ready_i  (root_ready_i),
+        .seu_o        ()
     );
   end else begin : g_tree
     omr_merge_tree #(
@@ -174,7 +175,8 @@ module omr_merge_harness
         .leaf_ready_o(leaf_ready),
         .root_valid_o(root_valid),
         .root_o      (root),
-        .root_ready_i(root_ready_i)
+        .root_ready_i(root_ready_i),
+        .seu_o       ()
     );
   end
 

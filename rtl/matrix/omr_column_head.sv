@@ -34,18 +34,31 @@ module omr_column_head
   end
 
   // BROADCAST REGISTER
-  logic             trig_valid_q;
-  logic [TAG_W-1:0] trig_tag_q;
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } trigger_t;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      trig_valid_q <= 1'b0;
-      trig_tag_q   <= '0;
-    end else begin
-      trig_valid_q <= trig_valid_i;
-      trig_tag_q   <= trig_tag_i;
-    end
-  end
+  trigger_t             trigger_d;
+  trigger_t             trigger_q;
+  logic                 trig_valid_q;
+  logic     [TAG_W-1:0] trig_tag_q;
+  logic     [      2:0] corrected;
+
+  omr_tmr_reg #(
+      .WIDTH($bits(trigger_t))
+  ) u_trigger (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .en_i       (1'b1),
+      .d_i        (trigger_d),
+      .q_o        (trigger_q),
+      .corrected_o(corrected[0])
+  );
+
+  assign trigger_d    = '{valid: trig_valid_i, tag: trig_tag_i};
+  assign trig_valid_q = trigger_q.valid;
+  assign trig_tag_q   = trigger_q.tag;
 
   // QUEUE POINTERS
   // A tag is written at once and matures after TOKEN_DELAY clocks, when the
@@ -74,7 +87,7 @@ module omr_column_head
       .en_i       (1'b1),
       .d_i        (state_d),
       .q_o        (state_q),
-      .corrected_o(seu_o)
+      .corrected_o(corrected[1])
   );
 
   function automatic pointer_t advance(pointer_t pointer);
@@ -114,13 +127,26 @@ module omr_column_head
   end
 
   // TAG STORAGE
+  // Each queued tag is triplicated and scrubbed every clock, so it is
+  // corrected once however long it waits for its token slot.
   logic [NUM_TAGS-1:0][TAG_W-1:0] tag_q;
+  logic [NUM_TAGS-1:0]            tag_corrected;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      tag_q[state_q.write.index] <= trig_tag_q;
-    end
+  for (genvar entry = 0; entry < NUM_TAGS; entry++) begin : g_tag
+    omr_tmr_reg #(
+        .WIDTH(TAG_W)
+    ) u_tag (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .en_i       (push && (state_q.write.index == INDEX_W'(entry))),
+        .d_i        (trig_tag_q),
+        .q_o        (tag_q[entry]),
+        .corrected_o(tag_corrected[entry])
+    );
   end
+
+  assign corrected[2] = |tag_corrected;
+  assign seu_o = |corrected;
 
   always_comb begin
     token_word_o       = '0;

@@ -22,7 +22,8 @@ module omr_column_stage
     // towards the periphery
     output logic                  down_valid_o,
     output col_word_t             down_word_o,
-    input  logic                  down_ready_i
+    input  logic                  down_ready_i,
+    output logic                  seu_o           // a token flag, tag or valid copy corrected
 );
 
   // INPUT SELECT
@@ -43,18 +44,41 @@ module omr_column_stage
   assign up_ready_o = up_word_i.token ? token_take_i : (!hold_i && skid_ready);
 
   // SKID BUFFER
-  omr_skid #(
-      .T(col_word_t)
+  // The token flag and the tag decide where a word goes, so they sit in the
+  // triplicated guard beside the valid bits. Hit data is not protected.
+  typedef struct packed {
+    logic             token;
+    logic [TAG_W-1:0] tag;
+  } guard_t;
+
+  guard_t    skid_guard;
+  guard_t    down_guard;
+  col_word_t down_data;
+
+  assign skid_guard = '{token: skid_word.token, tag: skid_word.tag};
+
+  omr_tmr_skid #(
+      .T      (col_word_t),
+      .GUARD_W($bits(guard_t))
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (skid_valid),
       .in_ready_o (skid_ready),
       .in_data_i  (skid_word),
+      .in_guard_i (skid_guard),
       .out_valid_o(down_valid_o),
       .out_ready_i(down_ready_i),
-      .out_data_o (down_word_o)
+      .out_data_o (down_data),
+      .out_guard_o(down_guard),
+      .corrected_o(seu_o)
   );
+
+  always_comb begin
+    down_word_o       = down_data;
+    down_word_o.token = down_guard.token;
+    down_word_o.tag   = down_guard.tag;
+  end
 
   `OMR_ASSERT(a_own_needs_hold, !own_valid_i || hold_i, clk_i, rst_ni)
   `OMR_ASSERT(a_take_needs_token, !token_take_i || token_valid_o, clk_i, rst_ni)

@@ -132,6 +132,7 @@ module omr_core
   col_word_t             own_word;
   logic                  own_ready;
   logic                  readout_seu;
+  logic                  stage_seu;
 
   omr_core_readout u_readout (
       .clk_i        (clk_i),
@@ -174,7 +175,8 @@ module omr_core
       .own_ready_o  (own_ready),
       .down_valid_o (down_valid_o),
       .down_word_o  (down_word_o),
-      .down_ready_i (down_ready_i)
+      .down_ready_i (down_ready_i),
+      .seu_o        (stage_seu)
   );
 
   // LOST HITS
@@ -245,7 +247,7 @@ module omr_core
     if (!rst_n) begin
       seu_q <= 1'b0;
     end else begin
-      seu_q <= readout_seu;
+      seu_q <= readout_seu || stage_seu;
     end
   end
 

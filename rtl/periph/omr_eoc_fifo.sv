@@ -13,7 +13,8 @@ module omr_eoc_fifo
     output logic       col_ready_o,
     output logic       beat_valid_o,
     output tree_beat_t beat_o,
-    input  logic       beat_ready_i
+    input  logic       beat_ready_i,
+    output logic       seu_o          // a pointer, token flag or tag copy corrected
 );
 
   localparam int unsigned DEPTH = EOC_FIFO_DEPTH;
@@ -24,12 +25,32 @@ module omr_eoc_fifo
   `OMR_ASSERT_INIT(a_column_range, COLUMN < (1 << COL_W))
 
   // STORAGE AND POINTERS
-  col_word_t              mem_q                                          [DEPTH];
+  // Pointers, fill level and the token flag and tag of every word are
+  // triplicated. The rest of a word is hit data and is not protected.
+  typedef struct packed {
+    logic [PTR_W-1:0]  write_ptr;
+    logic [PTR_W-1:0]  read_ptr;
+    logic [FILL_W-1:0] fill;
+    logic              held;       // beat shown last clock and not taken
+    logic              held_pair;
+  } state_t;
+
+  typedef struct packed {
+    logic             token;
+    logic [TAG_W-1:0] tag;
+  } guard_t;
+
+  col_word_t              mem_q           [DEPTH];
+  guard_t    [ DEPTH-1:0] guard_q;
+  logic      [ DEPTH-1:0] guard_corrected;
+  state_t                 state_q;
+  state_t                 state_d;
+  logic                   state_corrected;
   logic      [ PTR_W-1:0] write_ptr_q;
   logic      [ PTR_W-1:0] read_ptr_q;
   logic      [FILL_W-1:0] fill_q;
   logic      [FILL_W-1:0] fill_d;
-  logic                   held_q;  // beat shown last clock and not taken
+  logic                   held_q;
   logic                   held_pair_q;
   logic                   push;
   logic                   pop;
@@ -37,11 +58,23 @@ module omr_eoc_fifo
   col_word_t              first_word;
   col_word_t              second_word;
 
-  assign col_ready_o = (fill_q != FILL_W'(DEPTH));
-  assign push = col_valid_i && col_ready_o;
+  assign write_ptr_q = state_q.write_ptr;
+  assign read_ptr_q  = state_q.read_ptr;
+  assign fill_q      = state_q.fill;
+  assign held_q      = state_q.held;
+  assign held_pair_q = state_q.held_pair;
 
-  assign first_word = mem_q[read_ptr_q];
-  assign second_word = mem_q[read_ptr_q+1'b1];
+  assign col_ready_o = (fill_q != FILL_W'(DEPTH));
+  assign push        = col_valid_i && col_ready_o;
+
+  always_comb begin
+    first_word        = mem_q[read_ptr_q];
+    first_word.token  = guard_q[read_ptr_q].token;
+    first_word.tag    = guard_q[read_ptr_q].tag;
+    second_word       = mem_q[read_ptr_q+1'b1];
+    second_word.token = guard_q[read_ptr_q+1'b1].token;
+    second_word.tag   = guard_q[read_ptr_q+1'b1].tag;
+  end
 
   // OUTPUT BEAT
   // A beat that waits keeps its size, even when a second word lands behind
@@ -80,29 +113,59 @@ module omr_eoc_fifo
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q  <= '0;
-      fill_q      <= '0;
-      held_q      <= 1'b0;
-      held_pair_q <= 1'b0;
-    end else begin
-      fill_q      <= fill_d;
-      held_q      <= beat_valid_o && !beat_ready_i;
-      held_pair_q <= pair;
-      if (push) begin
-        write_ptr_q <= write_ptr_q + 1'b1;
-      end
-      if (pop) begin
-        read_ptr_q <= read_ptr_q + (pair ? PTR_W'(2) : PTR_W'(1));
-      end
+  always_comb begin
+    state_d           = state_q;
+    state_d.fill      = fill_d;
+    state_d.held      = beat_valid_o && !beat_ready_i;
+    state_d.held_pair = pair;
+    if (push) begin
+      state_d.write_ptr = write_ptr_q + 1'b1;
     end
+    if (pop) begin
+      state_d.read_ptr = read_ptr_q + (pair ? PTR_W'(2) : PTR_W'(1));
+    end
+  end
+
+  omr_tmr_reg #(
+      .WIDTH($bits(state_t))
+  ) u_state (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (state_d),
+      .q_o        (state_q),
+      .corrected_o(state_corrected)
+  );
+
+  guard_t in_guard;
+
+  assign in_guard = '{token: col_word_i.token, tag: col_word_i.tag};
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_guard
+    omr_tmr_reg #(
+        .WIDTH($bits(guard_t))
+    ) u_guard (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .en_i       (push && (write_ptr_q == PTR_W'(entry))),
+        .d_i        (in_guard),
+        .q_o        (guard_q[entry]),
+        .corrected_o(guard_corrected[entry])
+    );
   end
 
   always_ff @(posedge clk_i) begin
     if (push) begin
       mem_q[write_ptr_q] <= col_word_i;
+    end
+  end
+
+  // CORRECTIONS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_o <= 1'b0;
+    end else begin
+      seu_o <= state_corrected || (|guard_corrected);
     end
   end
 

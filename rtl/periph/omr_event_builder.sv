@@ -30,6 +30,8 @@ module omr_event_builder
 );
 
   `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 1 && NUM_TAGS <= MAX_TAGS)
+  `OMR_ASSERT_INIT(a_count_holds_matrix,
+                   MAX_CORE_ROWS * MAX_CORE_COLS * REGIONS_PER_CORE < 2 ** COUNT_W)
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -71,7 +73,7 @@ module omr_event_builder
   evt_trailer_t       trailer_d;
   watchdog_t          watchdog_q;
   watchdog_t          watchdog_d;
-  logic         [3:0] corrected;
+  logic         [4:0] corrected;
 
   omr_tmr_reg #(
       .WIDTH($bits(control_t))
@@ -291,8 +293,7 @@ module omr_event_builder
             push_beat.record[0] = slot1;
           end
 
-          // The count wraps at 4096 as the trailer field does. Only an event
-          // with no limit set can get that far.
+          // A region holds one entry per tag, so no event carries out of the count.
           trailer_d.count = count_sum[COUNT_W-1:0];
           if ((keep0 && !emit0) || (keep1 && !emit1)) begin
             trailer_d.truncated = 1'b1;
@@ -377,19 +378,41 @@ module omr_event_builder
   // PULSES AND RELEASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      duplicate_o     <= 1'b0;
-      truncated_o     <= 1'b0;
-      watchdog_o      <= 1'b0;
-      release_valid_o <= 1'b0;
-      release_tag_o   <= '0;
+      duplicate_o <= 1'b0;
+      truncated_o <= 1'b0;
+      watchdog_o  <= 1'b0;
     end else begin
-      duplicate_o     <= duplicate_d;
-      truncated_o     <= truncated_d;
-      watchdog_o      <= timeout_fire;
-      release_valid_o <= release_valid_d;
-      release_tag_o   <= control_q.tag;
+      duplicate_o <= duplicate_d;
+      truncated_o <= truncated_d;
+      watchdog_o  <= timeout_fire;
     end
   end
+
+  // A wrong release frees a tag still in flight, so the pulse and its tag
+  // are triplicated like the control state.
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } release_t;
+
+  release_t release_d;
+  release_t release_q;
+
+  assign release_d = '{valid: release_valid_d, tag: control_q.tag};
+
+  omr_tmr_reg #(
+      .WIDTH($bits(release_t))
+  ) u_release_tmr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (release_d),
+      .q_o        (release_q),
+      .corrected_o(corrected[4])
+  );
+
+  assign release_valid_o = release_q.valid;
+  assign release_tag_o   = release_q.tag;
 
   // OUTPUT REGISTER
   omr_skid #(
@@ -427,6 +450,7 @@ module omr_event_builder
               clk_i, rst_ni)
   `OMR_ASSERT(a_limit_kept, !emitted || event_limit_i == '0 || count_sum <= {1'b0, event_limit_i},
               clk_i, rst_ni)
+  `OMR_ASSERT(a_count_no_carry, !take_root || !count_sum[COUNT_W], clk_i, rst_ni)
   `OMR_ASSERT(a_release_tag, !release_valid_o || release_tag_o < TAG_W'(NUM_TAGS), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_state_known, control_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_evt_ready_known, evt_ready_i, clk_i, rst_ni)

@@ -14,7 +14,8 @@ module omr_merge_node
     output logic       right_ready_o,
     output logic       out_valid_o,
     output tree_beat_t out_o,
-    input  logic       out_ready_i
+    input  logic       out_ready_i,
+    output logic       seu_o           // a phase, valid or token copy corrected
 );
 
   // BEAT DECODE
@@ -67,27 +68,67 @@ module omr_merge_node
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      right_phase_q <= 1'b0;
-    end else begin
-      right_phase_q <= right_phase_d;
-    end
-  end
+  // TRIPLICATED CONTROL
+  // The tags in the tree are never compared here, so only the phase, the beat
+  // valid bits and the token flags are triplicated.
+  typedef struct packed {
+    logic [1:0] valid;
+    logic [1:0] token;
+  } guard_t;
+
+  guard_t           push_guard;
+  guard_t           out_guard;
+  tree_beat_t       out_data;
+  logic       [1:0] corrected;
+
+  omr_tmr_reg #(
+      .WIDTH(1)
+  ) u_phase (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (right_phase_d),
+      .q_o        (right_phase_q),
+      .corrected_o(corrected[0])
+  );
 
   // OUTPUT REGISTER
-  omr_skid #(
-      .T(tree_beat_t)
+  assign push_guard = '{
+          valid: push_beat.valid,
+          token: {push_beat.word[1].token, push_beat.word[0].token}
+      };
+
+  omr_tmr_skid #(
+      .T      (tree_beat_t),
+      .GUARD_W($bits(guard_t))
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (push_valid),
       .in_ready_o (push_ready),
       .in_data_i  (push_beat),
+      .in_guard_i (push_guard),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o (out_o)
+      .out_data_o (out_data),
+      .out_guard_o(out_guard),
+      .corrected_o(corrected[1])
   );
+
+  always_comb begin
+    out_o               = out_data;
+    out_o.valid         = out_guard.valid;
+    out_o.word[0].token = out_guard.token[0];
+    out_o.word[1].token = out_guard.token[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seu_o <= 1'b0;
+    end else begin
+      seu_o <= |corrected;
+    end
+  end
 
   // ASSERTIONS
   function automatic logic well_formed(tree_beat_t beat);

@@ -13,7 +13,8 @@ module omr_merge_tree
     output logic       [CORE_COLS-1:0] leaf_ready_o,
     output logic                       root_valid_o,
     output tree_beat_t                 root_o,
-    input  logic                       root_ready_i
+    input  logic                       root_ready_i,
+    output logic                       seu_o
 );
 
   `OMR_ASSERT_INIT(a_core_cols, CORE_COLS >= 1 && CORE_COLS <= MAX_CORE_COLS)
@@ -43,12 +44,14 @@ module omr_merge_tree
   logic       link_valid[LINKS];
   logic       link_ready[LINKS];
   tree_beat_t link_beat [LINKS];
+  logic       link_seu  [LINKS];  // node corrections, by output link
 
   // LEAVES
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_leaf
     assign link_valid[column]   = leaf_valid_i[column];
     assign link_beat[column]    = leaf_i[column];
     assign leaf_ready_o[column] = link_ready[column];
+    assign link_seu[column]     = 1'b0;
   end
 
   // NODES
@@ -75,12 +78,14 @@ module omr_merge_tree
             .right_ready_o(link_ready[RIGHT]),
             .out_valid_o  (link_valid[OUT]),
             .out_o        (link_beat[OUT]),
-            .out_ready_i  (link_ready[OUT])
+            .out_ready_i  (link_ready[OUT]),
+            .seu_o        (link_seu[OUT])
         );
       end else begin : g_pass
         assign link_valid[OUT]  = link_valid[LEFT];
         assign link_beat[OUT]   = link_beat[LEFT];
         assign link_ready[LEFT] = link_ready[OUT];
+        assign link_seu[OUT]    = 1'b0;
       end
     end
   end
@@ -89,6 +94,24 @@ module omr_merge_tree
   assign root_valid_o = link_valid[ROOT];
   assign root_o = link_beat[ROOT];
   assign link_ready[ROOT] = root_ready_i;
+
+  // CORRECTIONS
+  logic [LINKS-1:0] node_seu;
+
+  always_comb begin
+    for (int link = 0; link < LINKS; link++) begin
+      node_seu[link] = link_seu[link];
+    end
+  end
+
+  omr_seu_gather #(
+      .WIDTH(LINKS)
+  ) u_seu_gather (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seu_i (node_seu),
+      .seu_o (seu_o)
+  );
 
   // ASSERTIONS
   logic root_waits;

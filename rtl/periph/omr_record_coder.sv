@@ -149,7 +149,7 @@ module omr_record_coder
         beat_i.trailer.timeout,
         beat_i.trailer.stale,
         beat_i.trailer.tag_error,
-        20'h00000
+        16'h0000
       };
     end
   end

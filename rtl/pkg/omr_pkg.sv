@@ -44,7 +44,7 @@ package omr_pkg;
   localparam int unsigned TOKEN_DELAY = 16;  // clocks from trigger broadcast to token
 
   // EVENT BUILDING AND LINK
-  localparam int unsigned COUNT_W = 12;  // records per event
+  localparam int unsigned COUNT_W = 16;  // records per event
   localparam int unsigned BLOCK_W = 64;
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_WORD_W = 32;
@@ -298,7 +298,7 @@ package omr_pkg;
   } omr_cfg_t;
 
   // MONITORING INTO THE REGISTER FILE
-  localparam int unsigned SEU_SOURCES = 4;  // decoder, trigger manager, event builder, matrix tokens
+  localparam int unsigned SEU_SOURCES = 5;  // decoder, trigger manager, event builder, matrix, readout tree
   localparam int unsigned LOSS_SUM_W = 18;  // lost hits summed over the columns, per clock
 
   typedef struct packed {

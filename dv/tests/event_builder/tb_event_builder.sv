@@ -7,6 +7,7 @@ module tb_event_builder
 );
 
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
+  localparam int unsigned FULL_MATRIX = MAX_CORE_COLS * MAX_CORE_ROWS * REGIONS_PER_CORE;
 
   // CLOCK, RESET, STROBE
   logic clk = 1'b0;
@@ -279,7 +280,7 @@ module tb_event_builder
     if (index != words.size()) $fatal(1, "FAIL directed beat sizes do not match the words");
   endtask
 
-  // More records than the trailer count can hold, all distinct.
+  // Distinct records in merge-tree order over the full-size matrix.
   task automatic long_event(int unsigned records);
     event_desc_t desc_item;
     tree_word_t words[$];
@@ -292,9 +293,9 @@ module tb_event_builder
       word = random_record(tag);
       word.stale = 1'b0;
       word.tag = tag;
-      word.region = REGION_W'(i);
-      word.core_row = ROW_W'(i >> REGION_W);
-      word.column = COL_W'(i >> (REGION_W + ROW_W));
+      word.region = REGION_W'(i % REGIONS_PER_CORE);
+      word.core_row = ROW_W'(i / REGIONS_PER_CORE % MAX_CORE_ROWS);
+      word.column = COL_W'(i / (REGIONS_PER_CORE * MAX_CORE_ROWS));
       words.push_back(word);
     end
     word = '0;
@@ -517,8 +518,42 @@ module tb_event_builder
     k.event_limit = 0;
     configure(k);
     keyed_event('{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12}, '{2, 2, 2, 2, 2, 2, 1});
-    long_event(4100);  // count wraps to 4
+    long_event(4100);
     drain("directed no limit");
+    check(int'(scoreboard.last_trailer.count) == 4100 && !scoreboard.last_trailer.truncated,
+          "4100 records with no limit");
+    long_event(FULL_MATRIX);
+    drain("directed full matrix");
+    check(int'(scoreboard.last_trailer.count) == FULL_MATRIX && !scoreboard.last_trailer.truncated,
+          "full matrix with no limit");
+
+    // limits around the event size
+    for (int step = -1; step <= 1; step++) begin
+      limit_case(4100, 4100 + step);
+      limit_case(FULL_MATRIX, FULL_MATRIX + step);
+    end
+  endtask
+
+  // One event under a limit, its trailer also checked against the limit rule.
+  task automatic limit_case(int unsigned records, int unsigned limit);
+    knobs_t k;
+    int unsigned kept;
+    k = base_knobs($sformatf("%0d records, limit %0d", records, limit));
+    k.stale_percent = 0;
+    k.event_limit = limit;
+    configure(k);
+    long_event(records);
+    drain(k.name);
+    kept = (records > limit) ? limit : records;
+    check(
+        int'(scoreboard.last_trailer.count) == kept
+          && scoreboard.last_trailer.truncated == (records > limit),
+        $sformatf(
+        "%s: trailer count %0d, truncated %0d",
+        k.name,
+        scoreboard.last_trailer.count,
+        scoreboard.last_trailer.truncated
+        ));
   endtask
 
   task automatic watchdog_phase();

@@ -5,7 +5,7 @@ package tb_event_model_pkg;
   class expected_event;
     evt_header_t header;
     pix_record_t records[$];
-    evt_trailer_t trailer;  // timeout is judged apart, see event_checker
+    evt_trailer_t trailer;  // count and timeout are judged apart, see event_checker
     bit has_tag;
     logic [TAG_W-1:0] tag;
     int unsigned duplicates;
@@ -97,11 +97,12 @@ package tb_event_model_pkg;
       previous = word;
       have_previous = 1'b1;
     end
-    event_item.trailer.count = COUNT_W'(event_item.records.size() % (1 << COUNT_W));
     events.push_back(event_item);
   endfunction
 
   // OUTPUT CHECKER
+  // The trailer count must equal the number of records the event carried,
+  // with no modulo.
   // Watchdog rule: a tagged event is flagged timeout when its trailer leaves
   // at least watchdog_limit + 2 counted crossings after its descriptor was
   // taken, and never when it leaves within fewer than watchdog_limit. A
@@ -134,6 +135,7 @@ package tb_event_model_pkg;
     bit                          in_event;
     pix_record_t                 got_records                [$];
     evt_header_t                 got_header;
+    evt_trailer_t                last_trailer;
 
     function new(string name);
       this.name = name;
@@ -218,8 +220,8 @@ package tb_event_model_pkg;
         check(got_records[i] == exp_event.records[i], $sformatf(
               "%s record %0d is %p, expected %p", id, i, got_records[i], exp_event.records[i]));
       end
-      check(trailer.count == exp_event.trailer.count, $sformatf(
-            "%s count %0d, expected %0d", id, trailer.count, exp_event.trailer.count));
+      check(int'(trailer.count) == exp_event.records.size(), $sformatf(
+            "%s count %0d, expected %0d", id, trailer.count, exp_event.records.size()));
       check(trailer.truncated == exp_event.trailer.truncated, $sformatf("%s truncated", id));
       check(trailer.duplicate == exp_event.trailer.duplicate, $sformatf("%s duplicate", id));
       check(trailer.stale == exp_event.trailer.stale, $sformatf("%s stale", id));
@@ -235,6 +237,7 @@ package tb_event_model_pkg;
         timeout_checked++;
       end
 
+      last_trailer = trailer;
       events_done++;
       records_done += got_records.size();
       duplicates_expected += exp_event.duplicates;

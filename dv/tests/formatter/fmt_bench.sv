@@ -18,6 +18,7 @@ module fmt_bench
     parameter int MODE_CHANGES = 0,
     parameter int MARKER_PERIOD = 16,
     parameter bit SKEW = 0,
+    parameter int LONG_RECORDS = 0,  // one event of this size halfway through, when set
     parameter longint MAX_CYCLES = 2_000_000
 );
 
@@ -167,7 +168,11 @@ module fmt_bench
       if (evt_valid && evt_ready) void'(beats.pop_front());
       while (beats.size() < 4 && events_made < EVENTS && cycle >= source_start) begin
         fmt_event event_item;
-        event_item = random_event(MAX_RECORDS);
+        if (LONG_RECORDS > 0 && events_made == EVENTS / 2) begin
+          event_item = matrix_event(LONG_RECORDS);
+        end else begin
+          event_item = random_event(MAX_RECORDS);
+        end
         blocks_check.expected.push_back(event_item);
         event_beats(event_item, beats);
         events_made++;
@@ -413,6 +418,11 @@ module fmt_bench
       end
       bench_check.check(blocks_check.spanning > 0, "no record spans two blocks");
       bench_check.check(blocks_check.empty_events > 0, "no event without records");
+    end
+    if (LONG_RECORDS > 0) begin
+      bench_check.check(
+          blocks_check.max_records == LONG_RECORDS, $sformatf(
+          "largest event %0d records, expected %0d", blocks_check.max_records, LONG_RECORDS));
     end
     if (READBACKS > 0 && EVENTS >= 200) begin
       bench_check.check(blocks_check.service_inside > 0, "no service block inside an event");

@@ -100,6 +100,33 @@ package fmt_tb_pkg;
     return event_item;
   endfunction
 
+  // Records in merge-tree order over the full-size matrix, one per region.
+  function automatic fmt_event matrix_event(int records);
+    fmt_event event_item = new();
+    pix_record_t record;
+    if (records > MAX_CORE_COLS * MAX_CORE_ROWS * REGIONS_PER_CORE) begin
+      $fatal(1, "FAIL %0d records do not fit the matrix", records);
+    end
+    event_item.header.l1id = 16'($urandom);
+    event_item.header.bcid = 16'($urandom);
+    event_item.header.trigger_tag = 5'($urandom);
+    event_item.header.position = 2'($urandom);
+    record = '0;
+    for (int index = 0; index < records; index++) begin
+      record.region   = REGION_W'(index % REGIONS_PER_CORE);
+      record.core_row = ROW_W'(index / REGIONS_PER_CORE % MAX_CORE_ROWS);
+      record.column   = COL_W'(index / (REGIONS_PER_CORE * MAX_CORE_ROWS));
+      event_item.records.push_back(random_hits(record));
+    end
+    event_item.trailer.count = COUNT_W'(records);
+    event_item.trailer.truncated = 1'($urandom);
+    event_item.trailer.duplicate = 1'($urandom);
+    event_item.trailer.timeout = 1'($urandom);
+    event_item.trailer.stale = 1'($urandom);
+    event_item.trailer.tag_error = 1'($urandom);
+    return event_item;
+  endfunction
+
   // Beats of one event, with unused fields filled with noise.
   function automatic void event_beats(fmt_event event_item, ref evt_beat_t beats[$]);
     evt_beat_t beat;
@@ -162,6 +189,7 @@ package fmt_tb_pkg;
     int unsigned status_done;
     int unsigned service_inside;
     int unsigned empty_events;
+    int unsigned max_records;
     int unsigned spanning;
     int unsigned code_cases[4];
     bit status_seen;
@@ -214,17 +242,18 @@ package fmt_tb_pkg;
       in_event = 0;
       check(payload[55:53] == chip_id, "trailer chip ID");
       check(payload[52:37] == current.header.l1id, "trailer L1ID");
-      check(payload[36:25] == COUNT_W'(current.records.size()), $sformatf(
-            "trailer count %0d, expected %0d", payload[36:25], current.records.size()));
-      check(payload[24] == current.trailer.truncated, "trailer truncated flag");
-      check(payload[23] == current.trailer.duplicate, "trailer duplicate flag");
-      check(payload[22] == current.trailer.timeout, "trailer timeout flag");
-      check(payload[21] == current.trailer.stale, "trailer stale flag");
-      check(payload[20] == current.trailer.tag_error, "trailer tag error flag");
-      check(payload[19:0] == 0, "trailer unused bits");
+      check(int'(payload[36:21]) == current.records.size(), $sformatf(
+            "trailer count %0d, expected %0d", payload[36:21], current.records.size()));
+      check(payload[20] == current.trailer.truncated, "trailer truncated flag");
+      check(payload[19] == current.trailer.duplicate, "trailer duplicate flag");
+      check(payload[18] == current.trailer.timeout, "trailer timeout flag");
+      check(payload[17] == current.trailer.stale, "trailer stale flag");
+      check(payload[16] == current.trailer.tag_error, "trailer tag error flag");
+      check(payload[15:0] == 0, "trailer unused bits");
       decode_records();
       events_done++;
       if (current.records.size() == 0) empty_events++;
+      if (current.records.size() > max_records) max_records = current.records.size();
     endfunction
 
     function void put_readback(logic [63:0] payload);
@@ -374,6 +403,7 @@ package fmt_tb_pkg;
     function void report();
       $display("blocks %0d, events %0d (%0d without records), readbacks %0d, status %0d", blocks,
                events_done, empty_events, readbacks_done, status_done);
+      $display("largest event %0d records", max_records);
       $display("codes first %0d, same core %0d, same column %0d, other column %0d, spanning %0d",
                code_cases[CODE_FIRST], code_cases[CODE_SAME_CORE], code_cases[CODE_SAME_COLUMN],
                code_cases[CODE_OTHER_COLUMN], spanning);
