@@ -3,7 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. A second reading of the plan
-added cases R2-1 to R2-5. Each row gives the failing case, its severity, the
+added cases R2-1 to R2-5. The plan for protecting the token path against upsets
+was reviewed the same way before its RTL, by a reviewer who saw the
+requirements, the specification and the plan, and added cases R3-1 to R3-10.
+Faults found later, during design and test, are added as D rows. Each row gives the failing case, its severity, the
 fix now in the design and the test or run that covers it. A covering test that
 is not yet built, or that fails, also stands in the known-issues list.
 
@@ -117,8 +120,12 @@ is not yet built, or that fails, also stands in the known-issues list.
        column then delivers the next tag while the others deliver T, the event
        never closes properly and tags run out.
      - hang
-     - Not fixed. The watchdog flags the event but does not recover.
-     - known issue
+     - Every flop that carries a token or its tag, from the column head to the
+       event builder, is triplicated and counted in ``SEU_LOGIC``. Two upsets
+       in the copies of one bit are left to the watchdog recovery, which is
+       specified but not built (known issue).
+     - ``token_upset`` (one flip of every protected kind), ``column``,
+       ``top_seu``, ``top_token_loss`` (fails, known issue)
    * - R2-3
      - Synthesis merges the three copies of a triplicated register, which have
        identical inputs, and the voter becomes a wire.
@@ -144,3 +151,99 @@ is not yet built, or that fails, also stands in the known-issues list.
        margin.
      - ``cmd_decoder`` (all 214 slips that turn a data symbol into another
        valid one)
+   * - R3-1
+     - The first plan's sweep token of a tag retired after a second timeout is
+       never published, so it blocks its column FIFO for ever and every later
+       event times out.
+     - hang
+     - The sweep design was not adopted. A timeout flushes every triggered
+       entry, queue, FIFO and merge node instead, so no word waits for a tag
+       that is never published.
+     - ``top_token_loss`` (fails, recovery not built)
+   * - R3-2
+     - A watchdog limit shorter than the drain time of a healthy event times it
+       out, and under the first plan retires tags until none is left.
+     - hang
+     - With the flush a short limit costs the data of the flushed events,
+       counted in ``WATCHDOG_EVENTS``, but never a tag. The specification says
+       so.
+     - Not tested
+   * - R3-3
+     - An upset in the event builder's copy of the descriptor tag releases a
+       tag that is still in flight, and its token then reads entries of a later
+       event.
+     - data corruption
+     - The descriptor copy is part of the builder's triplicated control state,
+       and the release pulse and released tag are triplicated too.
+     - ``token_upset`` (release register flips), ``top_seu``
+   * - R3-4
+     - A SEC-DED decoder on the column stage drops a double-error word by
+       pulling valid low, which adds a path across two cores and breaks the
+       valid rule of the column interface.
+     - timing, protocol
+     - The token path is triplicated instead. Valid and ready stay flop outputs
+       behind one vote.
+     - ``column``, ``token_upset``, ``make lint`` (whole top at 2 x 2 cores)
+   * - R3-5
+     - A correction reported by a read-port decoder on every clock a corrected
+       word waits makes ``SEU_LOGIC`` count one upset hundreds of times.
+     - counter error
+     - Every copy is rewritten from the vote each clock, so an upset disagrees
+       for exactly one clock and counts once.
+     - ``token_upset`` (count moves by exactly one per flip), ``top_seu``
+   * - R3-6
+     - A flush that reaches the upper merge nodes one clock before the lower
+       ones lets a beat of the timed-out tag into the next event.
+     - data corruption
+     - The periphery copy of the flush is delayed to the same depth as the
+       spine, so every FIFO and node clears on the same clock. Specified, not
+       built.
+     - ``top_token_loss`` (fails, recovery not built)
+   * - R3-7
+     - Two upsets in one protected word lose a record or token without any
+       count.
+     - hit loss
+     - Two upsets in the copies of one bit within one clock are not corrected.
+       The event they break is closed by the watchdog, flagged and counted in
+       ``WATCHDOG_EVENTS``.
+     - ``top_token_loss`` (fails, recovery not built)
+   * - R3-8
+     - A tag held after a timeout while its entries are swept makes the
+       reference model expect hits or free tags that the chip cannot give.
+     - test error
+     - The flush closes every pending descriptor and blocks the pool for a
+       stated number of clocks, and the specification gives the events that may
+       lose hits.
+     - ``top_token_loss`` (fails, recovery not built)
+   * - R3-9
+     - Sweep descriptors of the first plan take event-order FIFO entries from
+       the run reserve, so ECR and BCR closures wait.
+     - protocol
+     - The flush closes descriptors by a count taken at the timeout and uses no
+       FIFO entry.
+     - Not tested
+   * - R3-10
+     - An upset in the trigger tag or stamp of a spine station or core
+       broadcast register tags the wrong entry, which can put a hit into a
+       later event or leak an entry.
+     - data corruption
+     - Not fixed. Parity on the broadcast trigger fields was proposed and is
+       listed as a known issue.
+     - known issue
+   * - D-1
+     - ECR with data value 1 is the sync frame rotated by nine bits, so a
+       stream of such frames can lock a searching decoder at a wrong alignment.
+     - loss of lock
+     - The sync symbol moved to a type symbol whose frame is no rotation of any
+       valid frame and appears in no window across two valid frames. The symbol
+       generator checks the property.
+     - ``cmd_decoder`` (every window of two valid frames at its offset, with
+       ``lock_syncs`` of one), ``tbmodels``
+   * - D-2
+     - An event of 4096 or more records cannot be decoded, because the trailer
+       count is 12 bits and an event limit of zero means no limit.
+     - data loss
+     - The trailer count is 16 bits. The largest matrix gives at most 43,008
+       records per event, so every event fits.
+     - ``event_builder`` (4100 and 43,008 records, limits N-1, N and N+1),
+       ``formatter``, ``top_event_limit``, ``top_large_event``
