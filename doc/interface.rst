@@ -127,24 +127,70 @@ to 7, counted by a phase counter in the periphery. Per-crossing logic runs on
 - ``lane_word_o`` changes on the clock edge that starts phase 0 and holds for
   the crossing.
 
-``rst_ni`` asserts asynchronously. Its release passes the reset synchronizer
-(two stages) and then a distribution pipeline of ``RESET_STAGES`` stages to
-every core and to the periphery, so the matrix and the periphery leave reset on
-the same clock edge. The periphery starts its phase counter on that edge, so no
-broadcast, record or token is sent before every core can take it.
+``rst_ni`` is the only reset, and there is one reset domain, so no part of the
+block can be reset alone. It asserts asynchronously in every flop. Its release
+passes the reset synchronizer (two stages) and then a distribution pipeline of
+``RESET_STAGES`` (4) stages, which the matrix splits between its edge, the
+columns and the cores and column heads. We number the rising edges of ``clk_i``
+after the rising edge of ``rst_ni`` from 1.
 
-While the internal reset is asserted the block ignores ``cmd_nibble_i`` and
-``discriminator_i``, drives ``bx_clk_o`` low, every lane word to zero and every
-other output to zero. Reset clears every control state and counter, the
-latency buffers, the tag pool, the event-order FIFO and the block FIFO. The
-configuration registers return to their reset values and the pixel
-configuration to its reset value. There is one reset domain, so no part of the
-block can be reset alone.
+- The periphery, every column head and every core leave reset on edge 6, so
+  their flops first change on edge 7.
+- The clock between edges 6 and 7 is phase 7 of crossing -1, in which the
+  periphery launches the strobe of crossing 0 into the matrix.
+- ``bx_clk_o`` rises on edge 7. Phase ``p`` of crossing ``n`` is the clock after
+  edge ``7 + 8n + p``, and crossing ``n`` is sampled on edge ``15 + 8n``, the
+  edge on which ``bx_clk_o`` rises for crossing ``n+1``.
+
+Every unit that sends or takes a transfer, by valid and ready or by a pulse,
+leaves reset on edge 6, and valids and pulses are low in reset. No transfer
+can therefore start while either side is in reset, and none is lost at the
+release. The registers between those units, the broadcast stations along the
+matrix edge and the column spines and the return registers of the columns and
+the matrix edge, leave reset on edges 4 and 5 and carry only reset values
+until the units start.
+
+While the internal reset is asserted no port takes a transfer. The block
+ignores ``cmd_nibble_i``, ``discriminator_i`` and ``adc_valid_i``, drives
+``bx_clk_o`` low, every lane word to zero and every other output to zero.
+
+A reset asserted in mid-traffic ends everything in flight. Frames being
+received, decided commands, triggers not yet issued and pending injections are
+dropped. Every queue is emptied, which covers the latency buffers, the column
+heads, the column stages, the end-of-column FIFOs, the merge tree, the tag
+pool, the event-order FIFO, the readback queue and the block FIFO. The
+registers and the pixel configuration return to their reset values, every
+counter and the L1ID are cleared, and the BCID is zero again in crossing 0.
+After the release the block starts as it does after power-on, and no hit,
+trigger, record, readback or block from before the reset is sent after it.
+
+.. list-table:: First accesses after the release of ``rst_ni``
+   :header-rows: 1
+
+   * - Access
+     - Outcome
+   * - ``cmd_nibble_i``
+     - The first nibble sampled is that of crossing 0, on edge 15, and its bit
+       3 is the first bit searched. Nibbles present before edge 15 are never
+       sampled.
+   * - ``discriminator_i``
+     - The first sample is that of crossing 0, on edge 15, and every earlier
+       sample counts as zero. A pulse held high through the release therefore
+       has its leading edge in crossing 0 with stamp 0.
+   * - Register write
+     - Nothing is decoded before lock, so every register keeps its reset value
+       until the first write after lock. With sync frames from crossing 0 and
+       the reset ``lock_syncs`` of 4, the first decoded frame ends in crossing
+       19. The earliest write (``WRREG`` in crossings 16 to 19, ``DATA`` in 20
+       to 23) is decided in crossing 25 and takes effect as any write does.
+   * - ``adc_valid_i``
+     - Ignored, because no conversion is outstanding.
 
 Time stamp, BCID and crossing numbering
 ---------------------------------------
 
-Crossing ``n`` has time stamp ``n mod 512``. The time stamp is never cleared.
+Crossings are numbered from crossing 0 after the latest reset. Crossing ``n``
+has time stamp ``n mod 512``. Neither BCR nor ECR changes the time stamp.
 The BCID counter is 16 bits. It is zero in crossing 0, increments every
 crossing and wraps. A BCR decided in crossing ``d`` makes crossing ``d+1`` have
 BCID zero.

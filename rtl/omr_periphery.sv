@@ -34,13 +34,24 @@ module omr_periphery
 
   // RESET DISTRIBUTION
   // Same depth as the matrix distribution, so both sides leave reset together.
+  // The last stage is separate because the crossing 0 launch needs the clock
+  // before it.
+  logic rst_early_n;
   logic rst_n;
 
   omr_reset_sync #(
-      .STAGES(RESET_STAGES)
+      .STAGES(RESET_STAGES - 1)
   ) u_reset_pipe (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
+      .rst_no(rst_early_n)
+  );
+
+  omr_reset_sync #(
+      .STAGES(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_early_n),
       .rst_no(rst_n)
   );
 
@@ -142,14 +153,38 @@ module omr_periphery
       .seu_o            (trigger_seu)
   );
 
+  // CROSSING 0 LAUNCH
+  // The strobe of crossing n leaves in phase 7 of crossing n-1, which for
+  // crossing 0 is the first clock after reset, while the trigger manager's
+  // output register still holds its reset value. started_q is one reset stage
+  // ahead of the periphery, so the launch falls in exactly that clock.
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
+
+  logic started_q;
+  logic launch;
+
+  always_ff @(posedge clk_i or negedge rst_early_n) begin
+    if (!rst_early_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign launch = started_q && phase == LAST_PHASE && !trigger_bcast.bx_strobe;
+
   // BROADCAST
   // Settings and pixel requests ride the spine beside the trigger fields.
   always_comb begin
     bcast_o              = trigger_bcast;
+    bcast_o.bx_strobe    = trigger_bcast.bx_strobe || launch;
     bcast_o.tot_limit    = cfg.tot_limit;
     bcast_o.tw_enable    = cfg.tw_enable;
     bcast_o.tw_threshold = cfg.tw_threshold;
     bcast_o.pixcfg       = pixcfg_req;
+    if (launch) begin
+      bcast_o.bx_stamp = '0;
+    end
   end
 
   // END OF COLUMN
@@ -369,6 +404,7 @@ module omr_periphery
   );
 
   `OMR_ASSERT_KNOWN(a_strobe_known, bx_strobe, clk_i, rst_n)
-  `OMR_ASSERT(a_strobe_phase, !bx_strobe || (phase == PHASE_W'(PHASES - 1)), clk_i, rst_n)
+  `OMR_ASSERT(a_strobe_phase, !bx_strobe || (phase == LAST_PHASE), clk_i, rst_n)
+  `OMR_ASSERT(a_launch_phase, bcast_o.bx_strobe == (phase == LAST_PHASE), clk_i, rst_n)
 
 endmodule

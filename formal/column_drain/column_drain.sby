@@ -24,9 +24,9 @@ drain3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 --top omr_column_drai
 drain4: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=4 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 # With no back-pressure and busy token holders a record leaves within 9 clocks.
 fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 -G BOUND=9 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
-head3: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=3 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_column_head.sv omr_column_head_harness.sv
-head4: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=4 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_column_head.sv omr_column_head_harness.sv
-head8: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=8 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_column_head.sv omr_column_head_harness.sv
+head3: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=3 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
+head4: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=4 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
+head8: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=8 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
 drain: prep -top omr_column_drain_harness
 fair: prep -top omr_column_drain_harness
 head: prep -top omr_column_head_harness
@@ -39,6 +39,7 @@ head: prep -top omr_column_head_harness
 ../../rtl/wrap/omr_skid.sv
 ../../rtl/wrap/omr_tmr_skid.sv
 ../../rtl/matrix/omr_column_stage.sv
+../../rtl/wrap/omr_reset_sync.sv
 ../../rtl/matrix/omr_column_head.sv
 omr_column_drain_harness.sv
 omr_column_head_harness.sv

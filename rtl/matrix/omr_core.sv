@@ -32,13 +32,13 @@ module omr_core
   // RESET DISTRIBUTION STAGE
   logic rst_n;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rst_n <= 1'b0;
-    end else begin
-      rst_n <= 1'b1;
-    end
-  end
+  omr_reset_sync #(
+      .STAGES(1)
+  ) u_reset_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
 
   // BROADCAST REGISTER
   bcast_t bcast_q;
