@@ -1,7 +1,7 @@
 OMR_ROOT := $(CURDIR)
 export OMR_ROOT
 
-.PHONY: all lint test test-top elab mutants formal perf synth gate clean
+.PHONY: all lint test test-top elab coverage mutants formal perf synth gate clean
 
 all: lint elab test
 

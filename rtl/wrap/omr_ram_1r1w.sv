@@ -19,7 +19,7 @@ module omr_ram_1r1w #(
 `ifdef OMR_ASAP7_MACROS
   // REGISTER-FILE MACRO TILES
   // The LEF of fakeregfile_128x64 is 1R1W with a write mask. The flow's own
-  // Verilog of it is one-port, so syn/ carries a model that matches the LEF.
+  // Verilog of it is one-port, so dv/gate/ carries a model that matches the LEF.
   localparam int unsigned TILE_DEPTH = 128;
   localparam int unsigned TILE_WIDTH = 64;
   localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;

@@ -1,0 +1,86 @@
+// Synthesized periphery started from X: every output must be known once reset has passed through.
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+
+  import omr_pkg::*;
+
+  localparam int unsigned CORE_COLS = 56;
+  localparam int unsigned RESET_CLOCKS = 16;
+  localparam int unsigned SETTLE_CLOCKS = RESET_STAGES + 2;
+  localparam int unsigned RUN_CLOCKS = 400;
+
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     bx_clk;
+  logic   [     LANES-1:0][LANE_WORD_W-1:0] lane_word;
+  logic                                     cal_inject;
+  logic   [CAL_FINE_W-1:0]                  cal_fine_delay;
+  logic   [           2:0]                  adc_select;
+  logic                                     adc_start;
+  bcast_t                                   bcast;
+  logic   [ CORE_COLS-1:0]                  col_ready;
+
+  omr_periphery u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .chip_id_i       ('0),
+      .cmd_nibble_i    ('0),
+      .bx_clk_o        (bx_clk),
+      .lane_word_o     (lane_word),
+      .cal_inject_o    (cal_inject),
+      .cal_fine_delay_o(cal_fine_delay),
+      .adc_select_o    (adc_select),
+      .adc_start_o     (adc_start),
+      .adc_valid_i     (1'b0),
+      .adc_data_i      ('0),
+      .bcast_o         (bcast),
+      .col_valid_i     ('0),
+      .col_word_i      ('0),
+      .col_ready_o     (col_ready),
+      .col_lost_i      ('0),
+      .pixcfg_rsp_i    ('0),
+      .matrix_seu_i    (1'b0)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1.5625 clk = ~clk;
+  end
+
+  // CHECKS
+  int unsigned errors = 0;
+
+  task automatic check_known(input int unsigned cycle);
+    if ($isunknown(
+            {bx_clk, lane_word, cal_inject, cal_fine_delay, adc_select, adc_start, bcast, col_ready}
+        )) begin
+      errors++;
+      if (errors <= 10) begin
+        $display("cycle %0d: unknown output bx_clk=%b cal=%b/%b adc=%b/%b col_ready=%b", cycle,
+                 bx_clk, cal_inject, cal_fine_delay, adc_select, adc_start, col_ready);
+        $display("  lane_word=%h bcast=%h", lane_word, bcast);
+      end
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (SETTLE_CLOCKS) @(posedge clk);
+    for (int unsigned cycle = 0; cycle < RUN_CLOCKS; cycle++) begin
+      @(negedge clk);
+      check_known(cycle);
+    end
+    if (errors == 0) begin
+      $display("gate_reset: 1 passed, 0 failed");
+    end else begin
+      $display("gate_reset: %0d unknown cycles", errors);
+      $display("gate_reset: 0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
