@@ -49,22 +49,23 @@ branches, assertions and simulation-only code are left out.
      - binary ``&`` and ``|`` swapped
 
 The table ``dv/mutants/mutants.tsv`` is committed before any run, and
-``dv/mutants/mutants_drawn.tsv`` is the copy taken before the first run. A row
-leaves the table only if it does not build or its line is gone. A later draw
-(``scripts/mutants_draw.py --add N``) only appends rows, on lines not drawn
-before.
+``dv/mutants/mutants_drawn.tsv`` keeps every row as it was drawn, before its
+first run. A row leaves the table only if it does not build or its line is
+really gone. For each row that leaves, a later draw
+(``scripts/mutants_draw.py --add N``) appends one row on a line not drawn
+before, so the table keeps 30 standing rows.
 
 Running
 -------
 
 ``make mutants`` runs every row through ``scripts/mutants_run.sh``, which also
-takes a list of IDs. It first runs each named test on the unchanged RTL. Rows
-whose test is missing, fails there or does not compile the mutated file are not
-run, so a unit joins as soon as its own test passes. For every other row the
-line is replaced in the copy and the test is built against the copy through
-``OMR_RTL_ROOT``. A line that has moved since the draw is followed to the
-nearest line that still reads as drawn. A mutant may take twice the wall-clock
-time of its baseline plus 120 s.
+takes a list of IDs. It first runs each named test on the unchanged RTL. A row
+whose test is missing, fails there or does not compile the mutated file gets no
+verdict. For every other row the line is replaced in the copy and the test is
+built against the copy through ``OMR_RTL_ROOT``. A line that has moved since the
+draw is followed to the nearest line that still reads as drawn, with all white
+space ignored, so reformatting does not retire a row. A mutant may take twice
+the wall-clock time of its baseline plus 120 s.
 
 .. list-table::
    :header-rows: 1
@@ -82,20 +83,26 @@ time of its baseline plus 120 s.
    * - build error, line gone
      - The mutant was not run, and the row must leave the table.
    * - not run
-     - The test of the row is missing or fails on the unchanged RTL.
+     - The test of the row is missing, fails on the unchanged RTL or does not
+       compile the file of the row.
 
 A survivor needs a new directed test that kills it, a proof of equivalence by
 eqy or a waiver. Proofs and waivers are listed in ``dv/mutants/waivers.tsv``
 with the disposition ``equivalent`` or ``waived`` and a reason. The eqy
 configuration of a row is ``formal/equiv/<id>/<id>.eqy``. It is run from the top
 of the tree and reads the mutated copy as its gate. At most two rows are waived.
-The run fails while a survivor, time-out or crash of a passing unit has none of
-these.
+The run fails while a row has no verdict, a row must leave the table, or a
+survivor has no proof or waiver.
 
 Results
 -------
 
-The result column is written by ``scripts/mutants_run.sh --doc``.
+The result column is written by ``scripts/mutants_run.sh --doc`` from the last
+run of each row.
+
+M04 and M05 left the table because their lines are gone, and later draws added
+M31 and M32. The last run of the 30 rows through
+``scripts/mutants_run.sh --doc`` gave 30 killed.
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +125,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``pair_sum[index] = 4'(region_lost[2*index]) - 4'(region_lost[2*index+1]);``
      - core
-     - not run: no test core
+     - killed (check)
    * - M02
      - core
      - data
@@ -128,7 +135,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign read = (op_i != PIXCFG_READ) && row_hit;``
      - core
-     - not run: no test core
+     - killed (check)
    * - M03
      - column
      - data
@@ -139,16 +146,6 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
        ``assign read_o = emit_record ? (REGIONS_PER_CORE'(2) << target) : '0;``
      - column
      - killed (check)
-   * - M04
-     - matrix
-     - data
-     - ``omr_matrix.sv:181``
-     - bit_index
-     - ``assign side_return[side] = station_q[0];``
-
-       ``assign side_return[side] = station_q[1];``
-     - matrix
-     - killed (check, now line 177)
    * - M06
      - pixel_region
      - data
@@ -258,7 +255,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``if (!(push)) begin``
      - merge_tree
-     - killed (check)
+     - killed (check, now line 108)
    * - M17
      - event_builder
      - control
@@ -268,7 +265,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``end else if (!(take_desc)) begin``
      - event_builder
-     - killed (check, now line 141)
+     - killed (check, now line 143)
    * - M18
      - event_builder
      - data
@@ -278,7 +275,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign room_one = (event_limit_i != '0) || (trailer_q.count < event_limit_i);``
      - event_builder
-     - killed (assertion, now line 186)
+     - killed (assertion, now line 188)
    * - M19
      - event_builder
      - control
@@ -288,7 +285,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``if (!(push_ready)) begin``
      - event_builder
-     - killed (check, now line 265)
+     - killed (check, now line 267)
    * - M20
      - event_builder
      - data
@@ -298,7 +295,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``trailer_d.timeout = 1'b0;``
      - event_builder
-     - killed (check, now line 316)
+     - killed (check, now line 317)
    * - M21
      - trigger_manager
      - control
@@ -358,7 +355,7 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``phase_q <= bx_strobe_i ? phase_q + 1'b1 : '0;``
      - lanes
-     - line gone: rtl/periph/omr_lanes.sv:37 no longer reads as drawn
+     - killed (assertion, now line 41)
    * - M27
      - formatter
      - control
@@ -398,4 +395,24 @@ The result column is written by ``scripts/mutants_run.sh --doc``.
 
        ``assign l1id_base = (close || command_q.ecr) ? '0 : l1id_q;``
      - trigger_manager
+     - killed (check)
+   * - M31
+     - formatter
+     - data
+     - ``omr_formatter.sv:172``
+     - const_step
+     - ``4'h0``
+
+       ``4'h1``
+     - formatter
+     - killed (check)
+   * - M32
+     - global_regs
+     - control
+     - ``omr_global_regs.sv:504``
+     - eq_ne
+     - ``assign readback_valid_o = (queue_value.count != '0);``
+
+       ``assign readback_valid_o = (queue_value.count == '0);``
+     - global_regs
      - killed (check)

@@ -7,6 +7,7 @@ ${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
 ${OMR_ROOT}/rtl/matrix/omr_column_head.sv
 ${OMR_ROOT}/rtl/matrix/omr_column.sv
 ${OMR_ROOT}/rtl/matrix/omr_broadcast.sv
+${OMR_ROOT}/rtl/matrix/omr_edge_or.sv
 ${OMR_ROOT}/rtl/matrix/omr_hit_or.sv
 ${OMR_ROOT}/rtl/matrix/omr_matrix.sv
 ${OMR_ROOT}/rtl/periph/omr_cmd_decoder.sv

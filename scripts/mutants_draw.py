@@ -8,11 +8,13 @@ import re
 import subprocess
 import sys
 import tempfile
+import textwrap
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+DRAWN = ROOT / "dv" / "mutants" / "mutants_drawn.tsv"
 DOC = ROOT / "doc" / "mutants.rst"
 SOURCES = ["rtl/periph", "rtl/matrix"]
 FIRST_COUNT = 30
@@ -43,12 +45,13 @@ UNITS = {
     "omr_column_head": ("column", "column"),
     "omr_column_stage": ("column", "column"),
     "omr_core_readout": ("column", "column"),
-    "omr_column": ("core", "core"),
+    "omr_column": ("column", "column_cores"),
     "omr_core": ("core", "core"),
     "omr_core_config": ("core", "core"),
     "omr_matrix": ("matrix", "matrix"),
     "omr_broadcast": ("matrix", "matrix"),
     "omr_hit_or": ("matrix", "matrix"),
+    "omr_edge_or": ("matrix", "matrix"),
 }
 
 OPERATORS = [
@@ -436,16 +439,23 @@ def write_table(rows):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
+def squeeze(text):
+    return re.sub(r"\s+", "", text)
+
+
 def draw(count, existing):
     draw_number = 1 + max((int(row["draw"]) for row in existing), default=0)
+    # Rows follow their line when it moves, so a line is taken by its text as well.
     taken = {(row["file"], int(row["line"])) for row in existing}
+    taken_text = {(row["file"], squeeze(row["old"])) for row in existing}
     pool = {}
     for folder in SOURCES:
         for path in sorted((ROOT / folder).glob("*.sv")):
             relative = path.relative_to(ROOT).as_posix()
             for number, raw, kind, operators in candidates(path):
-                if (relative, number) not in taken:
-                    pool[f"{relative}:{number}"] = (relative, path.stem, number, raw, kind, operators)
+                if (relative, number) in taken or (relative, squeeze(raw.strip())) in taken_text:
+                    continue
+                pool[f"{relative}:{number}"] = (relative, path.stem, number, raw, kind, operators)
 
     order = shuf(sorted(pool), f"omr-mutants-draw-{draw_number}")
     quota = {"control": count // 2, "data": count - count // 2}
@@ -542,22 +552,23 @@ branches, assertions and simulation-only code are left out.
      - binary ``&`` and ``|`` swapped
 
 The table ``dv/mutants/mutants.tsv`` is committed before any run, and
-``dv/mutants/mutants_drawn.tsv`` is the copy taken before the first run. A row
-leaves the table only if it does not build or its line is gone. A later draw
-(``scripts/mutants_draw.py --add N``) only appends rows, on lines not drawn
-before.
+``dv/mutants/mutants_drawn.tsv`` keeps every row as it was drawn, before its
+first run. A row leaves the table only if it does not build or its line is
+really gone. For each row that leaves, a later draw
+(``scripts/mutants_draw.py --add N``) appends one row on a line not drawn
+before, so the table keeps 30 standing rows.
 
 Running
 -------
 
 ``make mutants`` runs every row through ``scripts/mutants_run.sh``, which also
-takes a list of IDs. It first runs each named test on the unchanged RTL. Rows
-whose test is missing, fails there or does not compile the mutated file are not
-run, so a unit joins as soon as its own test passes. For every other row the
-line is replaced in the copy and the test is built against the copy through
-``OMR_RTL_ROOT``. A line that has moved since the draw is followed to the
-nearest line that still reads as drawn. A mutant may take twice the wall-clock
-time of its baseline plus 120 s.
+takes a list of IDs. It first runs each named test on the unchanged RTL. A row
+whose test is missing, fails there or does not compile the mutated file gets no
+verdict. For every other row the line is replaced in the copy and the test is
+built against the copy through ``OMR_RTL_ROOT``. A line that has moved since the
+draw is followed to the nearest line that still reads as drawn, with all white
+space ignored, so reformatting does not retire a row. A mutant may take twice
+the wall-clock time of its baseline plus 120 s.
 
 .. list-table::
    :header-rows: 1
@@ -575,22 +586,28 @@ time of its baseline plus 120 s.
    * - build error, line gone
      - The mutant was not run, and the row must leave the table.
    * - not run
-     - The test of the row is missing or fails on the unchanged RTL.
+     - The test of the row is missing, fails on the unchanged RTL or does not
+       compile the file of the row.
 
 A survivor needs a new directed test that kills it, a proof of equivalence by
 eqy or a waiver. Proofs and waivers are listed in ``dv/mutants/waivers.tsv``
 with the disposition ``equivalent`` or ``waived`` and a reason. The eqy
 configuration of a row is ``formal/equiv/<id>/<id>.eqy``. It is run from the top
 of the tree and reads the mutated copy as its gate. At most two rows are waived.
-The run fails while a survivor, time-out or crash of a passing unit has none of
-these.
+The run fails while a row has no verdict, a row must leave the table, or a
+survivor has no proof or waiver.
 
 Results
 -------
 
-The result column is written by ``scripts/mutants_run.sh --doc``.
+The result column is written by ``scripts/mutants_run.sh --doc`` from the last
+run of each row.
 
 """
+
+
+def join_ids(ids):
+    return ids[0] if len(ids) == 1 else ", ".join(ids[:-1]) + " and " + ids[-1]
 
 
 def render(rows, results):
@@ -607,6 +624,25 @@ def render(rows, results):
         return "``" + text.replace("``", "` `") + "``"
 
     out = INTRODUCTION.splitlines()
+    text = []
+    drawn = [line.split("\t")[0] for line in DRAWN.read_text().splitlines()[1:] if line] \
+        if DRAWN.exists() else []
+    standing = {row["id"] for row in rows}
+    retired = [mutant_id for mutant_id in drawn if mutant_id not in standing]
+    added = [row["id"] for row in rows if int(row["draw"]) > 1]
+    if retired:
+        text.append(f"{join_ids(retired)} left the table because their lines are gone, and later "
+                    f"draws added {join_ids(added)}.")
+    verdicts = [results.get(row["id"], "not run").split(" ")[0].rstrip(":,") for row in rows]
+    if results:
+        counts = ", ".join(f"{verdicts.count(v)} {v}" for v in sorted(set(verdicts)))
+        text.append(f"The last run of the {len(rows)} rows through "
+                    f"``scripts/mutants_run.sh --doc`` gave {counts}.")
+    if text:
+        # Spaces inside a literal must not become line breaks.
+        joined = re.sub(r"``[^`]*``", lambda m: m.group().replace(" ", "\0"), " ".join(text))
+        out += [line.replace("\0", " ") for line in textwrap.wrap(joined, 80)]
+        out.append("")
     out.append(".. list-table::")
     out.append("   :header-rows: 1")
     out.append("   :widths: 5 10 7 18 9 31 10 10")

@@ -31,21 +31,24 @@ run_one() {
   cp "$dir/$file" "$dir/original.sv"
 
   # A line that moved is followed to the nearest line that still reads as
-  # drawn, so edits above it do not retire the row.
+  # drawn. White space is ignored, so reformatting does not retire a row.
   local target indent note=""
   target=$(OLD="$old" awk -v n="$line" '
+    function squeeze(text) {
+      gsub(/[ \t\r]+/, "", text)
+      return text
+    }
+    BEGIN { drawn = squeeze(ENVIRON["OLD"]) }
     {
-      text = $0
-      sub(/^[ \t]+/, "", text)
-      sub(/[ \t]+$/, "", text)
-      if (text != ENVIRON["OLD"]) next
+      if (squeeze($0) != drawn) next
       distance = NR > n ? NR - n : n - NR
       if (best == "" || distance < nearest) { best = NR; nearest = distance; tie = 0 }
       else if (distance == nearest) tie = 1
     }
     END { if (best != "" && !tie) print best }' "$dir/original.sv")
   if [ -z "$target" ]; then
-    printf 'line gone\t%s:%s no longer reads as drawn\n' "$file" "$line" >"$dir/result"
+    printf 'line gone\t%s:%s no longer reads as drawn, the row must leave the table\n' "$file" \
+      "$line" >"$dir/result"
     return
   fi
   [ "$target" != "$line" ] && note=", now line $target"
@@ -181,11 +184,14 @@ settle() {
 }
 
 # SUMMARY
+# Every row needs a verdict. A row that was not run, timed out, crashed or
+# lost its line fails the run, and so does a survivor without a proof or waiver.
 results=$out/results.tsv
 touch "$results"
 killed=0
 survived=0
 not_run=0
+retire=0
 open=0
 waived=$(awk -F'\t' 'NR > 1 && $2 == "waived"' "$waivers" 2>/dev/null | wc -l)
 for id in $selected; do
@@ -201,11 +207,14 @@ for id in $selected; do
         open=$((open + 1))
       fi
       ;;
-    time-out | crash)
+    "line gone" | "build error")
+      retire=$((retire + 1))
+      open=$((open + 1))
+      ;;
+    *)
       not_run=$((not_run + 1))
       open=$((open + 1))
       ;;
-    *) not_run=$((not_run + 1)) ;;
   esac
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail"
   grep -v -P "^$id\t" "$results" >"$results.new"
@@ -214,14 +223,17 @@ for id in $selected; do
   rm -f "$results.new"
 done
 
-echo "mutants: $killed killed, $survived survived, $not_run not run"
+echo "mutants: $killed killed, $survived survived, $not_run without a verdict, $retire to retire"
 [ "$doc" -eq 1 ] && python3 "$root/scripts/mutants_draw.py" --doc "$results"
 if [ "$waived" -gt "$max_waived" ]; then
   echo "mutants: $waived rows waived, at most $max_waived are allowed"
   exit 1
 fi
+if [ "$retire" -gt 0 ]; then
+  echo "mutants: $retire rows lost their line or do not build; retire them and draw replacements"
+fi
 if [ "$open" -gt 0 ]; then
-  echo "mutants: $open rows of passing units are not killed, proved equivalent or waived"
+  echo "mutants: $open rows are not killed, proved equivalent or waived"
   exit 1
 fi
 exit 0

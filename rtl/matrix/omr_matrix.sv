@@ -128,62 +128,25 @@ module omr_matrix
   );
 
   // CONFIGURATION RETURN ALONG THE EDGE
-  return_t [1:0] side_return;
-
-  for (genvar side = 0; side < 2; side++) begin : g_side
-    localparam int unsigned SIDE_COLS = (side == 0) ? LEFT_COLS : RIGHT_COLS;
-    localparam int unsigned SIDE_HOPS = (SIDE_COLS + SPAN - 1) / SPAN;
-
-    return_t [SIDE_HOPS-1:0]           station_q;
-    return_t [SIDE_HOPS-1:0][SPAN-1:0] member;
-
-    for (genvar hop = 0; hop < SIDE_HOPS; hop++) begin : g_hop
-      return_t outer;
-      return_t station_d;
-
-      for (genvar k = 0; k < SPAN; k++) begin : g_member
-        localparam int unsigned DISTANCE = hop * SPAN + k;
-        if (DISTANCE >= SIDE_COLS) begin : g_none
-          assign member[hop][k] = '0;
-        end else if (side == 0) begin : g_left
-          assign member[hop][k] = column_return[LEFT_COLS-1-DISTANCE];
-        end else begin : g_right
-          assign member[hop][k] = column_return[LEFT_COLS+DISTANCE];
-        end
-      end
-
-      if (hop + 1 < SIDE_HOPS) begin : g_inner
-        assign outer = station_q[hop+1];
-      end else begin : g_outermost
-        assign outer = '0;
-      end
-
-      always_comb begin
-        station_d = outer;
-        for (int k = 0; k < SPAN; k++) begin
-          station_d = station_d | member[hop][k];
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_n) begin
-        if (!rst_n) begin
-          station_q[hop] <= '0;
-        end else begin
-          station_q[hop] <= station_d;
-        end
-      end
-    end
-
-    assign side_return[side] = station_q[0];
-  end
-
+  return_t edge_return;
   return_t return_q;
+
+  omr_edge_or #(
+      .WIDTH    ($bits(return_t)),
+      .CORE_COLS(CORE_COLS),
+      .SPAN     (SPAN)
+  ) u_return_edge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .column_i(column_return),
+      .edge_o  (edge_return)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       return_q <= '0;
     end else begin
-      return_q <= side_return[0] | side_return[1];
+      return_q <= edge_return;
     end
   end
 

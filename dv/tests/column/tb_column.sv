@@ -40,24 +40,12 @@ module tb_column;
     int unsigned slot;
   } match_t;
 
-  // CLOCK, RESET, PHASE
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  longint cycle = 0;
-  int     phase = 0;
+  `include "column_bench.svh"
 
-  always #5 clk = ~clk;
-
-  // Flops start at random values and the reset stages only clear on a clock
-  // edge, so assertions stay off until reset has reached every level.
-  initial begin
-    #1 $assertoff;
-    repeat (RESET_CLOCKS) @(posedge clk);
-    $asserton;
-  end
+  // CROSSING PHASE
+  int phase = 0;
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     phase <= (phase + 1) % PHASES;
   end
 
@@ -174,22 +162,6 @@ module tb_column;
 
   assign bus_ready[CORE_ROWS] = col_ready;
 
-  // CHECK BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    $display("FAIL at cycle %0d: %s", cycle, message);
-  endfunction
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      fail(message);
-    end
-  endfunction
-
   // REGION MODEL
   entry_t entry[CORE_ROWS][REGIONS][NUM_TAGS];
   match_t scheduled[$];
@@ -217,7 +189,7 @@ module tb_column;
         m_hit_map[row][region]  = '0;
         m_tot[row][region]      = '0;
         if (slot >= 0) begin
-          m_readable[row][region] = cycle >= entry[row][region][slot].ready_at;
+          m_readable[row][region] = clock_count >= entry[row][region][slot].ready_at;
           m_hit_map[row][region] = entry[row][region][slot].hit_map;
           m_tot[row][region] = m_readable[row][region] ? entry[row][region][slot].tot_final :
               entry[row][region][slot].tot_partial;
@@ -231,7 +203,7 @@ module tb_column;
     m_match <= '0;
     if (rst_n) begin
       for (int index = scheduled.size() - 1; index >= 0; index--) begin
-        if (scheduled[index].at == cycle) begin
+        if (scheduled[index].at == clock_count) begin
           match_t match;
           match = scheduled[index];
           entry[match.row][match.region][match.slot].triggered = 1'b1;
@@ -265,12 +237,12 @@ module tb_column;
         end
         if (target != wait_region[row] || target < 0) begin
           wait_region[row] = target;
-          wait_start[row]  = cycle;
+          wait_start[row]  = clock_count;
           stale_seen[row]  = 1'b0;
         end
         if (own_valid[row] && !own_word[row].token && own_word[row].stale && !stale_seen[row]) begin
           longint waited;
-          waited = cycle - wait_start[row];
+          waited = clock_count - wait_start[row];
           stale_seen[row] = 1'b1;
           stale_timed++;
           check(waited > (STALE_WAIT - 1) * PHASES && waited <= STALE_WAIT * PHASES, $sformatf(
@@ -342,34 +314,17 @@ module tb_column;
     return item;
   endfunction
 
-  // One triggered crossing: entries for the listed regions, a tap pulse and the expected words.
-  task automatic broadcast(int unsigned tag, int unsigned density, int unsigned late_percent,
-                           int unsigned stuck_percent);
-    longint issue;
-    @(negedge clk);
-    issue = cycle + 1;  // the tap is driven now and reaches the regions one clock later
-    for (int row = 0; row < CORE_ROWS; row++) begin
-      for (int region = 0; region < REGIONS; region++) begin
-        if ($urandom_range(0, 99) < density) begin
-          ready_e kind;
-          int     draw;
-          int     slot;
-          draw = $urandom_range(0, 99);
-          kind = (draw < stuck_percent) ? READY_NEVER :
-              (draw < stuck_percent + late_percent) ? READY_LATE : READY_EARLY;
-          slot = -1;
-          for (int index = 0; index < NUM_TAGS; index++) begin
-            if (!entry[row][region][index].used && slot < 0) begin
-              slot = index;
-            end
-          end
-          entry[row][region][slot] = random_entry(tag, kind, issue);
-          scheduled.push_back('{at: issue + $urandom_range(0, TOKEN_DELAY - 1), row: row,
-                              region: region, slot: slot});
-          expected.push_back(record_word(row, region, entry[row][region][slot]));
-        end
+  function automatic int free_slot(int unsigned row, int unsigned region);
+    for (int slot = 0; slot < NUM_TAGS; slot++) begin
+      if (!entry[row][region][slot].used) begin
+        return slot;
       end
     end
+    return -1;
+  endfunction
+
+  // The token closes the tag's words, and the tap pulse lasts one clock.
+  task automatic send_trigger(int unsigned tag, longint issue);
     expected.push_back('{token: 1'b1, tag: TAG_W'(tag), default: '0});
     broadcast_at[tag] = issue;
     broadcast_order.push_back(tag);
@@ -380,20 +335,41 @@ module tb_column;
     tap_trig_valid = 1'b0;
   endtask
 
+  // One triggered crossing: entries for the listed regions, a tap pulse and the expected words.
+  task automatic broadcast(int unsigned tag, int unsigned density, int unsigned late_percent,
+                           int unsigned stuck_percent);
+    longint issue;
+    @(negedge clk);
+    issue = clock_count + 1;  // the tap is driven now and reaches the regions one clock later
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        if ($urandom_range(0, 99) < density) begin
+          ready_e kind;
+          int     draw;
+          int     slot;
+          draw = $urandom_range(0, 99);
+          kind = (draw < stuck_percent) ? READY_NEVER :
+              (draw < stuck_percent + late_percent) ? READY_LATE : READY_EARLY;
+          slot = free_slot(row, region);
+          entry[row][region][slot] = random_entry(tag, kind, issue);
+          scheduled.push_back('{at: issue + $urandom_range(0, TOKEN_DELAY - 1), row: row,
+                              region: region, slot: slot});
+          expected.push_back(record_word(row, region, entry[row][region][slot]));
+        end
+      end
+    end
+    send_trigger(tag, issue);
+  endtask
+
   // A directed event: given regions of one core with given readiness.
   task automatic broadcast_directed(int unsigned tag, int unsigned row, int unsigned regions[$],
                                     ready_e kinds[$]);
     longint issue;
     @(negedge clk);
-    issue = cycle + 1;
+    issue = clock_count + 1;
     foreach (regions[index]) begin
       int slot;
-      slot = -1;
-      for (int candidate = 0; candidate < NUM_TAGS; candidate++) begin
-        if (!entry[row][regions[index]][candidate].used && slot < 0) begin
-          slot = candidate;
-        end
-      end
+      slot = free_slot(row, regions[index]);
       entry[row][regions[index]][slot] = random_entry(tag, kinds[index], issue);
       if (kinds[index] == READY_LATE) begin
         entry[row][regions[index]][slot].ready_at = issue + PHASES * 20;
@@ -413,14 +389,7 @@ module tb_column;
         expected.push_back(record_word(row, region, entry[row][region][slot]));
       end
     end
-    expected.push_back('{token: 1'b1, tag: TAG_W'(tag), default: '0});
-    broadcast_at[tag] = issue;
-    broadcast_order.push_back(tag);
-    in_flight++;
-    tap_trig_valid = 1'b1;
-    tap_trig_tag   = TAG_W'(tag);
-    @(negedge clk);
-    tap_trig_valid = 1'b0;
+    send_trigger(tag, issue);
   endtask
 
   // COLUMN OUTPUT MONITOR
@@ -459,10 +428,10 @@ module tb_column;
           free_tags.push_back(word.tag);
         end else begin
           stale_seen_out += word.stale;
-          if (throughput_phase && last_record_at[word.core_row] == cycle - 1) begin
+          if (throughput_phase && last_record_at[word.core_row] == clock_count - 1) begin
             back_to_back++;
           end
-          last_record_at[word.core_row] = cycle;
+          last_record_at[word.core_row] = clock_count;
         end
       end
     end
@@ -475,7 +444,7 @@ module tb_column;
     if (rst_n && core_rst_n) begin
       if (bus_valid[0]) begin
         longint since;
-        since = cycle - broadcast_at[bus_word[0].tag];
+        since = clock_count - broadcast_at[bus_word[0].tag];
         check(since >= TOKEN_DELAY, $sformatf(
               "token %0d offered %0d clocks after its broadcast", bus_word[0].tag, since));
         head_tokens += bus_ready[0];
@@ -582,23 +551,7 @@ module tb_column;
 
   task automatic check_service();
     for (int row = 0; row < CORE_ROWS; row++) begin
-      check(absorbed[row].size() == broadcast_order.size(), $sformatf(
-            "core %0d took %0d tokens for %0d broadcasts",
-            row,
-            absorbed[row].size(),
-            broadcast_order.size()
-            ));
-      foreach (absorbed[row][index]) begin
-        if (index < broadcast_order.size()) begin
-          check(absorbed[row][index] == broadcast_order[index], $sformatf(
-                "core %0d took token %0d as its %0dth, expected %0d",
-                row,
-                absorbed[row][index],
-                index,
-                broadcast_order[index]
-                ));
-        end
-      end
+      check_token_order(row, absorbed[row], broadcast_order);
     end
   endtask
 
@@ -618,8 +571,7 @@ module tb_column;
     int unsigned stale_before;
 
     reset_model();
-    repeat (RESET_CLOCKS + 2) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(RESET_CLOCKS + 2);
     repeat (4) @(negedge clk);
 
     // Tokens only, at the full trigger rate, with every tag in flight.
@@ -742,22 +694,14 @@ module tb_column;
       end
     end
 
-    $display("column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets",
-             words_seen, tokens_seen, stale_seen_out, stale_timed, upsets);
-    if (checks == 0 || stale_timed == 0 || tokens_seen == 0) begin
-      fail("nothing was checked");
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish in %0d clocks", WATCHDOG);
+    finish_test($sformatf(
+                "column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets",
+                words_seen,
+                tokens_seen,
+                stale_seen_out,
+                stale_timed,
+                upsets
+                ), stale_timed != 0 && tokens_seen != 0);
   end
 
 endmodule

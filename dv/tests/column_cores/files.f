@@ -1,3 +1,4 @@
++incdir+${OMR_ROOT}/dv/tests/column
 ${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
 ${OMR_ROOT}/rtl/matrix/omr_core_config.sv
 ${OMR_ROOT}/rtl/matrix/omr_core_readout.sv

@@ -13,47 +13,15 @@ module tb_column_cores;
   localparam int unsigned ROW_HOPS = (CORE_ROWS + SPAN - 1) / SPAN;
   localparam int unsigned LATENCY = ROW_HOPS + 1;  // column foot to the regions, in clocks
   localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
+  localparam int unsigned PIXEL_COLS = CORE_SIZE;
+  localparam int unsigned ROW_BASE = 0;
   localparam int unsigned REGIONS = REGIONS_PER_CORE;
   localparam int unsigned PIXELS = PIXELS_PER_REGION;
-  localparam int unsigned EXPIRY = 24;  // crossings from a hit to its expiry
-  localparam int unsigned HISTORY = 64;  // crossings kept by the model
   localparam longint ORIGIN = 40;  // clock edge that samples crossing 0
-  localparam longint RESPONSE_LIMIT = 64;
   localparam int unsigned WATCHDOG = 150_000;
   localparam int unsigned RESET_CLOCKS = 10;
 
-  typedef logic [PIXELS-1:0][TOT_W-1:0] tot_t;
-
-  typedef struct {
-    longint      edge_index;
-    pixcfg_req_t request;
-  } command_t;
-
-  typedef struct {
-    longint     issued;
-    pixel_cfg_t data;
-  } response_t;
-
-  // CLOCK AND RESET
-  // Blocks on the rising edge see clock_count as the index of that edge, and
-  // blocks on the falling edge see the index of the next one.
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  longint clock_count = 0;
-
-  always #5 clk = ~clk;
-
-  // Flops start at random values and the reset stages only clear on a clock
-  // edge, so assertions stay off until reset has reached every level.
-  initial begin
-    #1 $assertoff;
-    repeat (RESET_CLOCKS) @(posedge clk);
-    $asserton;
-  end
-
-  always @(posedge clk) begin
-    clock_count <= clock_count + 1;
-  end
+  `include "column_bench.svh"
 
   // DESIGN UNDER TEST
   bcast_t                                           bcast;
@@ -87,94 +55,25 @@ module tb_column_cores;
       .seu_o          (seu)
   );
 
-  // CHECK BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    $display("FAIL at clock %0d: %s", clock_count, message);
-  endfunction
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      fail(message);
-    end
-  endfunction
+  `include "pixel_bench.svh"
 
   // MODEL STATE
-  pixel_cfg_t cfg[PIXEL_ROWS][CORE_SIZE];
-  int unsigned remaining[PIXEL_ROWS][CORE_SIZE];  // samples still high after this one
-  bit sample_now[PIXEL_ROWS][CORE_SIZE];
-  bit sample_before[PIXEL_ROWS][CORE_SIZE];
-  logic [TOT_W-1:0] pending_code[PIXEL_ROWS][CORE_SIZE];  // code of the pulse being started
+  bit sample_before[PIXEL_ROWS][PIXEL_COLS];
 
   logic [PIXELS-1:0] hit_map[HISTORY][CORE_ROWS][REGIONS];
   tot_t hit_tot[HISTORY][CORE_ROWS][REGIONS];
-  bit triggered[HISTORY];
-  logic [HIT_OR_GROUPS-1:0] hit_or_expected[HISTORY];
   int occupancy[CORE_ROWS][REGIONS];
 
   col_word_t expected[$];
-  int unsigned free_tags[$];
   int unsigned broadcast_order[$];
   int unsigned lost_expected = 0;
   int unsigned lost_seen = 0;
-  longint planned_crossing = 0;
-  longint first_crossing = 1;  // earliest crossing a trigger may name
-
-  // Pulses requested by directed cases: crossing, pixel and length.
-  typedef struct {
-    longint      crossing;
-    int unsigned row;
-    int unsigned col;
-    int unsigned length;
-  } pulse_t;
-
-  pulse_t                  forced                                                           [$];
 
   // Traffic knobs
-  int unsigned             density = 0;  // percent of regions with a new pulse per crossing
-  int unsigned             trigger_percent = 0;
-  int unsigned             ready_percent = 100;
-  bit                      random_pulses = 1'b0;
-  bit                      expiry_on = 1'b1;
-  logic        [TOT_W-1:0] tot_limit = '0;
-
-  function automatic logic [TOT_W-1:0] code_of(int unsigned length);
-    int unsigned limit;
-    limit = (tot_limit == '0) ? 15 : tot_limit;
-    return (length < limit) ? TOT_W'(length) : TOT_OVERFLOW;
-  endfunction
-
-  function automatic int unsigned region_of(int unsigned row, int unsigned col);
-    return 4 * ((row % CORE_SIZE) / 2) + col / 2;
-  endfunction
-
-  function automatic int unsigned pixel_of(int unsigned row, int unsigned col);
-    return 2 * (row % 2) + (col % 2);
-  endfunction
-
-  function automatic bit can_start(int unsigned row, int unsigned col);
-    return remaining[row][col] == 0 && !sample_now[row][col];
-  endfunction
-
-  function automatic void start_pulse(int unsigned row, int unsigned col, int unsigned length);
-    // The pulse is high from the planned crossing on, for length samples.
-    remaining[row][col] = length;
-    pending_code[row][col] = code_of(length);
-  endfunction
+  int unsigned density = 0;  // percent of regions with a new pulse per crossing
+  bit random_pulses = 1'b0;
 
   // TRIGGERS
-  typedef struct {
-    longint             crossing;  // region crossing in which the broadcast arrives
-    logic [STAMP_W-1:0] stamp;
-    int unsigned        tag;
-  } trigger_t;
-
-  trigger_t trigger_queue[$];
-
   function automatic void issue_trigger(longint at, longint target, int unsigned tag);
     int unsigned slot;
     slot = target % HISTORY;
@@ -233,16 +132,7 @@ module tb_column_cores;
       end
     end
 
-    // Directed pulses
-    for (int index = forced.size() - 1; index >= 0; index--) begin
-      if (forced[index].crossing == x) begin
-        if (!can_start(forced[index].row, forced[index].col)) begin
-          $fatal(1, "directed pulse on a busy pixel");
-        end
-        start_pulse(forced[index].row, forced[index].col, forced[index].length);
-        forced.delete(index);
-      end
-    end
+    start_forced(x);
 
     // Random pulses, only where the region keeps two free entries
     if (random_pulses) begin
@@ -251,16 +141,7 @@ module tb_column_cores;
           if ($urandom_range(
                   0, 99
               ) < density && occupancy[row][region] <= int'(BUFFER_DEPTH) - 2) begin
-            for (int pixel = 0; pixel < PIXELS; pixel++) begin
-              int unsigned prow;
-              int unsigned pcol;
-              prow = CORE_SIZE * row + 2 * (region / 4) + pixel / 2;
-              pcol = 2 * (region % 4) + pixel % 2;
-              if ($urandom_range(0, 1) && can_start(prow, pcol)) begin
-                start_pulse(prow, pcol, ($urandom_range(0, 9) == 0) ? $urandom_range(13, 18
-                            ) : $urandom_range(1, 8));
-              end
-            end
+            pulse_region(CORE_SIZE * row + 2 * (region / 4), 2 * (region % 4), 10);
           end
         end
       end
@@ -302,139 +183,33 @@ module tb_column_cores;
       end
     end
 
-    hit_or_expected[slot] = '0;
-    for (int row = 0; row < PIXEL_ROWS; row++) begin
-      for (int col = 0; col < CORE_SIZE; col++) begin
-        if (sample_now[row][col] && cfg[row][col].hit_or_en) begin
-          hit_or_expected[slot][pixel_of(row, col)] = 1'b1;
-        end
-      end
-    end
+    hit_or_expected[slot] = hit_or_groups();
 
-    // One trigger per crossing, for a crossing that has not expired
-    if ($urandom_range(0, 99) < trigger_percent && free_tags.size() != 0) begin
-      longint target;
-      target = x - $urandom_range(1, EXPIRY - 4);
-      if (target > 0 && target >= first_crossing && !triggered[target%HISTORY]) begin
-        issue_trigger(x + 1, target, free_tags.pop_front());
-      end
-    end
+    maybe_trigger(x);
     planned_crossing = x;
   endfunction
 
   // STIMULUS DRIVER
-  command_t commands[$];
-
   always @(negedge clk) begin
-    longint next;
-    longint arrival;
+    longint   next;
+    trigger_t sent;
 
     next = clock_count;
     bcast = '0;
     bcast.tot_limit = tot_limit;
     col_ready = ($urandom_range(0, 99) < ready_percent);
 
-    if (next + LATENCY >= ORIGIN + PHASES) begin
-      arrival = next + LATENCY - ORIGIN;
-      if (arrival % PHASES == 0) begin
-        bcast.bx_strobe = 1'b1;
-        bcast.bx_stamp  = STAMP_W'(arrival / PHASES);
-      end
-      if (arrival % PHASES == 4 && expiry_on) begin
-        bcast.expire_valid = 1'b1;
-        bcast.expire_stamp = STAMP_W'(arrival / PHASES - EXPIRY);
-      end
-      if (trigger_queue.size() != 0 && trigger_queue[0].crossing < arrival / PHASES) begin
-        $fatal(1, "trigger for crossing %0d was not sent in time", trigger_queue[0].crossing);
-      end
-      if (arrival % PHASES == 2 && trigger_queue.size() != 0 &&
-          trigger_queue[0].crossing == arrival / PHASES) begin
-        bcast.trig_valid = 1'b1;
-        bcast.trig_stamp = trigger_queue[0].stamp;
-        bcast.trig_tag   = TAG_W'(trigger_queue[0].tag);
-        void'(trigger_queue.pop_front());
-      end
-    end
+    void'(crossing_fields(bcast, next, sent));
 
     if (next >= ORIGIN && (next - ORIGIN) % PHASES == 2) begin
       longint x;
       x = (next - ORIGIN) / PHASES + 1;
       plan_crossing(x);
-      for (int row = 0; row < PIXEL_ROWS; row++) begin
-        for (int col = 0; col < CORE_SIZE; col++) begin
-          discriminator[row][col] = sample_now[row][col];
-        end
-      end
+      drive_discriminator();
     end
 
-    if (commands.size() != 0 && commands[0].edge_index == next) begin
-      bcast.pixcfg = commands[0].request;
-      void'(commands.pop_front());
-    end
+    add_command(bcast, next);
   end
-
-  // PIXEL CONFIGURATION MODEL
-  response_t responses[$];
-  int unsigned reads_checked = 0;
-
-  // Queue one request for the given edge and apply it to the model.
-  task automatic pixcfg(longint at, pixcfg_op_e op, int unsigned row, int unsigned column,
-                        logic [CORE_SIZE-1:0] mask, logic [PIXEL_CFG_W-1:0] fields,
-                        pixel_cfg_t data);
-    pixcfg_req_t request;
-    request = '0;
-    request.op = op;
-    request.row = PIX_ROW_W'(row);
-    request.read_column = PIX_COL_W'(column);
-    request.pixel_mask = mask;
-    request.field_mask = fields;
-    request.data = data;
-    commands.push_back('{edge_index: at, request: request});
-    if (op == PIXCFG_WRITE && row < PIXEL_ROWS) begin
-      for (int col = 0; col < CORE_SIZE; col++) begin
-        if (mask[col]) begin
-          cfg[row][col] = (cfg[row][col] & ~fields) | (data & fields);
-        end
-      end
-    end
-    if (op == PIXCFG_READ && row < PIXEL_ROWS) begin
-      responses.push_back('{issued: at, data: cfg[row][column]});
-    end
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (pixcfg_rsp.valid) begin
-        if (responses.size() == 0) begin
-          fail($sformatf("unexpected configuration response %p", pixcfg_rsp));
-        end else begin
-          check(pixcfg_rsp.data == responses[0].data, $sformatf(
-                "configuration read %h, expected %h", pixcfg_rsp.data, responses[0].data));
-          check(clock_count - responses[0].issued <= RESPONSE_LIMIT, $sformatf(
-                "configuration read took %0d clocks", clock_count - responses[0].issued));
-          void'(responses.pop_front());
-          reads_checked++;
-        end
-      end
-      if (responses.size() != 0 && clock_count - responses[0].issued > RESPONSE_LIMIT) begin
-        fail("configuration read never answered");
-        void'(responses.pop_front());
-      end
-    end
-  end
-
-  task automatic check_analog();
-    for (int row = 0; row < PIXEL_ROWS; row++) begin
-      for (int col = 0; col < CORE_SIZE; col++) begin
-        pixel_analog_t want;
-        want.inject_en = cfg[row][col].inject_en;
-        want.feedback_trim = cfg[row][col].feedback_trim;
-        want.threshold_trim = cfg[row][col].threshold_trim;
-        check(pixel_analog[row][col] == want, $sformatf(
-              "pixel (%0d, %0d) drives %p, expected %p", row, col, pixel_analog[row][col], want));
-      end
-    end
-  endtask
 
   // COLUMN OUTPUT
   int unsigned words_seen = 0;
@@ -511,30 +286,11 @@ module tb_column_cores;
 
   task automatic check_service();
     for (int row = 0; row < CORE_ROWS; row++) begin
-      check(absorbed[row].size() == broadcast_order.size(), $sformatf(
-            "core %0d took %0d tokens for %0d broadcasts",
-            row,
-            absorbed[row].size(),
-            broadcast_order.size()
-            ));
-      foreach (absorbed[row][index]) begin
-        if (index < broadcast_order.size()) begin
-          check(absorbed[row][index] == broadcast_order[index], $sformatf(
-                "core %0d took token %0d as number %0d, expected %0d",
-                row,
-                absorbed[row][index],
-                index,
-                broadcast_order[index]
-                ));
-        end
-      end
+      check_token_order(row, absorbed[row], broadcast_order);
     end
   endtask
 
   // UPSETS
-  int unsigned upsets = 0;
-  int unsigned corrections = 0;
-
   localparam int unsigned HEAD_INDEX_W = $clog2(NUM_TAGS);
   localparam int unsigned HEAD_LINE = TOKEN_DELAY - 1;
   localparam int unsigned HEAD_READ = HEAD_LINE;  // read index bit 0
@@ -543,12 +299,6 @@ module tb_column_cores;
   localparam int unsigned CORE_DONE = 0;
   localparam int unsigned CORE_TAG = REGIONS;
   localparam int unsigned CORE_HOLD = REGIONS + TAG_W;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      corrections += seu;
-    end
-  end
 
   task automatic upset_head(int unsigned position);
     @(negedge clk);
@@ -574,14 +324,6 @@ module tb_column_cores;
   endtask
 
   // SEQUENCING
-  function automatic longint crossing_now();
-    return (clock_count - ORIGIN) / PHASES;
-  endfunction
-
-  task automatic wait_crossings(int unsigned count);
-    repeat (count * PHASES) @(negedge clk);
-  endtask
-
   task automatic drain(int unsigned limit);
     int unsigned waited;
     waited = 0;
@@ -612,27 +354,16 @@ module tb_column_cores;
     int unsigned lost_before;
     pixel_cfg_t  data;
 
-    for (int row = 0; row < PIXEL_ROWS; row++) begin
-      for (int col = 0; col < CORE_SIZE; col++) begin
-        cfg[row][col] = '{enable: 1'b1, default: '0};
-        remaining[row][col] = 0;
-        sample_now[row][col] = 1'b0;
-        discriminator[row][col] = 1'b0;
-      end
-    end
+    clear_model();
     for (int row = 0; row < CORE_ROWS; row++) begin
       for (int region = 0; region < REGIONS; region++) begin
         occupancy[row][region] = 0;
       end
     end
-    for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      free_tags.push_back(tag);
-    end
     bcast = '0;
     col_ready = 1'b1;
 
-    repeat (RESET_CLOCKS + 2) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset(RESET_CLOCKS + 2);
     repeat (ORIGIN) @(negedge clk);
 
     // Reset configuration: every pixel enabled, nothing else set
@@ -642,10 +373,9 @@ module tb_column_cores;
       int unsigned row;
       row = $urandom_range(0, PIXEL_ROWS - 1);
       pixcfg(at + (RESPONSE_LIMIT + 2) * index, PIXCFG_READ, row, $urandom_range(0, CORE_SIZE - 1),
-             '0, '0, '0);
+             '1, '0, '0, '0);
     end
-    while (commands.size() != 0) @(negedge clk);
-    repeat (RESPONSE_LIMIT + 4) @(negedge clk);
+    wait_commands();
 
     // Configuration writes across rows, some followed by a read on the next
     // clock. Reads stay a response time apart, as the register file sends them.
@@ -653,18 +383,17 @@ module tb_column_cores;
     for (int index = 0; index < 60; index++) begin
       int unsigned row;
       row = $urandom_range(0, PIXEL_ROWS - 1);
-      pixcfg(at, PIXCFG_WRITE, row, 0, CORE_SIZE'($urandom), PIXEL_CFG_W'($urandom),
+      pixcfg(at, PIXCFG_WRITE, row, 0, '1, CORE_SIZE'($urandom), PIXEL_CFG_W'($urandom),
              pixel_cfg_t'($urandom));
       at += 1;
       if (index % 3 == 0) begin
-        pixcfg(at, PIXCFG_READ, row, $urandom_range(0, CORE_SIZE - 1), '0, '0, '0);
+        pixcfg(at, PIXCFG_READ, row, $urandom_range(0, CORE_SIZE - 1), '1, '0, '0, '0);
         at += RESPONSE_LIMIT + 2;
       end else begin
         at += $urandom_range(0, 2);
       end
     end
-    while (commands.size() != 0) @(negedge clk);
-    repeat (RESPONSE_LIMIT + 4) @(negedge clk);
+    wait_commands();
     check_analog();
 
     // Traffic configuration: most pixels enabled, a few disabled, hit-OR on a sample
@@ -672,20 +401,19 @@ module tb_column_cores;
     for (int row = 0; row < PIXEL_ROWS; row++) begin
       data = '0;
       data.enable = 1'b1;
-      pixcfg(at, PIXCFG_WRITE, row, 0, '1, '1, data);
+      pixcfg(at, PIXCFG_WRITE, row, 0, '1, '1, '1, data);
       at++;
       data.enable = 1'b0;
-      pixcfg(at, PIXCFG_WRITE, row, 0,
+      pixcfg(at, PIXCFG_WRITE, row, 0, '1,
              CORE_SIZE'($urandom) & CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
              PIXEL_CFG_W'(1) << 9, data);
       at++;
       data.hit_or_en = 1'b1;
-      pixcfg(at, PIXCFG_WRITE, row, 0, CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
+      pixcfg(at, PIXCFG_WRITE, row, 0, '1, CORE_SIZE'($urandom) & CORE_SIZE'($urandom),
              PIXEL_CFG_W'(1) << 11, data);
       at++;
     end
-    while (commands.size() != 0) @(negedge clk);
-    repeat (2 * LATENCY + 4) @(negedge clk);
+    wait_commands();
     check_analog();
     first_crossing  = crossing_now() + 2;
 
@@ -733,10 +461,9 @@ module tb_column_cores;
     data = '0;
     data.enable = 1'b1;
     for (int row = 0; row < PIXEL_ROWS; row++) begin
-      pixcfg(at + row, PIXCFG_WRITE, row, 0, '1, PIXEL_CFG_W'(1) << 9, data);
+      pixcfg(at + row, PIXCFG_WRITE, row, 0, '1, '1, PIXEL_CFG_W'(1) << 9, data);
     end
-    while (commands.size() != 0) @(negedge clk);
-    repeat (2 * LATENCY + 4) @(negedge clk);
+    wait_commands();
     check_analog();
 
     // Region order at short latency: a long pulse in region 2 and a short one
@@ -782,23 +509,16 @@ module tb_column_cores;
           "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
-    $display("column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",
-             words_seen, tokens_seen, reads_checked, hit_or_checked, lost_seen);
-    if (checks == 0 || tokens_seen == 0 || words_seen == tokens_seen || reads_checked == 0 ||
-        hit_or_checked == 0) begin
-      fail("nothing was checked");
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish in %0d clocks", WATCHDOG);
+    finish_test($sformatf(
+                "column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",
+                words_seen,
+                tokens_seen,
+                reads_checked,
+                hit_or_checked,
+                lost_seen
+                ),
+                tokens_seen != 0 && words_seen != tokens_seen && reads_checked != 0 &&
+                    hit_or_checked != 0);
   end
 
 endmodule

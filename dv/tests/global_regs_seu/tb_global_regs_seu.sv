@@ -41,61 +41,7 @@ module tb_global_regs_seu;
       'h1A
   };
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int checks = 0;
-  int errors = 0;
-
-  always #1.5625 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // DEVICE UNDER TEST
-  reg_req_t                                   reg_req;
-  omr_cfg_t                                   cfg;
-  omr_monitor_t                               monitor;
-  logic         [ADC_CHANNELS-1:0][ADC_W-1:0] adc_result;
-  pixcfg_rsp_t                                pixcfg_rsp;
-  pixcfg_req_t                                pixcfg_req;
-  logic                                       readback_valid;
-  readback_t                                  readback;
-  logic                                       readback_ready;
-  status_t                                    status;
-  logic                                       seu;
-
-  omr_global_regs #(
-      .CORE_COLS  (CORE_COLS),
-      .MAX_LATENCY(MAX_LATENCY)
-  ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .reg_req_i       (reg_req),
-      .cfg_o           (cfg),
-      .monitor_i       (monitor),
-      .adc_result_i    (adc_result),
-      .pixcfg_rsp_i    (pixcfg_rsp),
-      .pixcfg_req_o    (pixcfg_req),
-      .readback_valid_o(readback_valid),
-      .readback_o      (readback),
-      .readback_ready_i(readback_ready),
-      .status_o        (status),
-      .seu_o           (seu)
-  );
-
-  regs_model model;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  task automatic tick(input int unsigned clocks);
-    repeat (clocks) @(negedge clk);
-  endtask
+  `include "global_regs_bench.svh"
 
   // UPSET HOOKS
   // Each hook watches one omr_tmr_reg and flips bits of one of its copies when
@@ -181,56 +127,7 @@ module tb_global_regs_seu;
     return copy_a[id] == value && copy_b[id] == value && copy_c[id] == value;
   endfunction
 
-  // READBACK SCOREBOARD
-  readback_t expected_q          [$];
-  int        readbacks = 0;
-  int        seu_pulses = 0;
-  int        expected_pulses = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && seu) seu_pulses++;
-    if (rst_n && readback_valid && readback_ready) begin
-      readbacks++;
-      if (expected_q.size() == 0) begin
-        check(1'b0, "readback with none expected");
-      end else begin
-        readback_t head;
-        head = expected_q.pop_front();
-        check(readback == head, $sformatf("readback %h, expected %h", readback, head));
-      end
-    end
-  end
-
-  task automatic reg_write(input int addr, input int data, input int unsigned gap = 8);
-    void'(model.write(addr, data));
-    reg_req       = '0;
-    reg_req.write = 1'b1;
-    reg_req.addr  = REG_ADDR_W'(addr);
-    reg_req.data  = REG_DATA_W'(data);
-    tick(1);
-    reg_req = '0;
-    if (gap > 1) tick(gap - 1);
-  endtask
-
-  task automatic reg_read(input int addr, input int unsigned gap = 8);
-    expected_q.push_back('{REG_ADDR_W'(addr), REG_DATA_W'(model.read(addr))});
-    reg_req      = '0;
-    reg_req.read = 1'b1;
-    reg_req.addr = REG_ADDR_W'(addr);
-    tick(1);
-    reg_req = '0;
-    if (gap > 1) tick(gap - 1);
-  endtask
-
-  task automatic drain_readbacks();
-    int unsigned waited = 0;
-    while (expected_q.size() != 0 && waited < 1000) begin
-      tick(1);
-      waited++;
-    end
-    check(expected_q.size() == 0, $sformatf("%0d readbacks never arrived", expected_q.size()));
-    expected_q = {};
-  endtask
+  int expected_pulses = 0;
 
   // Upsets in the listed hooks on one clock, each in the given or a random copy.
   task automatic inject(input int ids[$], input bit check_scrub, input int copy = -1);
@@ -411,6 +308,7 @@ module tb_global_regs_seu;
 
   // READBACK QUEUE THROUGH UPSETS
   task automatic test_queue_upsets();
+    timing_checked = 1'b0;
     readback_ready = 1'b0;
     for (int index = 0; index < 10; index++) reg_read($urandom_range(0, 'h0B), 4);
     tick(8);
@@ -421,7 +319,7 @@ module tb_global_regs_seu;
       tick(2);
     end
     check(readback_valid, "queue still holds its readbacks");
-    while (expected_q.size() != 0) begin
+    while (pending_q.size() != 0) begin
       readback_ready = ($urandom_range(0, 1) == 0);
       if ($urandom_range(0, 3) == 0) begin
         int ids[$];
@@ -432,6 +330,7 @@ module tb_global_regs_seu;
       end
     end
     readback_ready = 1'b1;
+    timing_checked = 1'b1;
     tick(4);
     check(!readback_valid, "queue empty after the drain");
     reg_read('h23);
@@ -457,19 +356,8 @@ module tb_global_regs_seu;
 
   // SEQUENCE
   initial begin
-    model          = new(CORE_COLS, MAX_LATENCY);
-    reg_req        = '0;
-    monitor        = '0;
-    pixcfg_rsp     = '0;
-    readback_ready = 1'b1;
-    foreach (adc_result[channel]) begin
-      adc_result[channel] = ADC_W'($urandom);
-      model.adc[channel]  = adc_result[channel];
-    end
     foreach (inject_target[id]) inject_target[id] = 1'b0;
-    tick(5);
-    rst_n = 1'b1;
-    tick(5);
+    start_bench();
 
     test_single_upsets();
     test_multiple_upsets();
@@ -480,20 +368,13 @@ module tb_global_regs_seu;
 
     check(seu_pulses == expected_pulses, $sformatf(
           "seu_o pulsed %0d times for %0d upset clocks", seu_pulses, expected_pulses));
-    tick(10);
-    $display("global_regs_seu: %0d checks, %0d upset clocks, %0d readbacks, %0d errors", checks,
-             expected_pulses, readbacks, errors);
-    if (errors == 0 && checks > 1000 && expected_pulses > 300) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: simulation did not finish");
+    finish_test($sformatf(
+                "global_regs_seu: %0d checks, %0d upset clocks, %0d readbacks, %0d errors",
+                checks,
+                expected_pulses,
+                readbacks,
+                errors
+                ), checks > 1000 && expected_pulses > 300);
   end
 
 endmodule

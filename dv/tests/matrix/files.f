@@ -1,11 +1,2 @@
-${OMR_ROOT}/dv/tests/matrix/omr_pixel_region.sv
-${OMR_ROOT}/rtl/matrix/omr_core_config.sv
-${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
-${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
-${OMR_ROOT}/rtl/matrix/omr_column_head.sv
-${OMR_ROOT}/rtl/matrix/omr_core.sv
-${OMR_ROOT}/rtl/matrix/omr_column.sv
-${OMR_ROOT}/rtl/matrix/omr_broadcast.sv
-${OMR_ROOT}/rtl/matrix/omr_hit_or.sv
-${OMR_ROOT}/rtl/matrix/omr_matrix.sv
++incdir+${OMR_ROOT}/dv/tests/column
 ${OMR_ROOT}/dv/tests/matrix/tb_matrix.sv

@@ -7,67 +7,21 @@ module tb_matrix;
   parameter int unsigned CORE_ROWS = 8;
   parameter int unsigned CORE_COLS = 8;
   parameter int unsigned BUFFER_DEPTH = 4;
-  parameter int unsigned MODEL_DEPTH = BUFFER_DEPTH;  // 0 with the region double
   parameter int unsigned NUM_TAGS = 8;
   parameter int unsigned CROSSINGS = 400;  // random readout traffic
   parameter int unsigned READOUT_DENSITY = 3;  // per mille of regions with a pulse per crossing
 
   localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
   localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
+  localparam int unsigned ROW_BASE = 0;
+  localparam int unsigned LATENCY = BCAST_LATENCY;
   localparam int unsigned REGIONS = REGIONS_PER_CORE;
   localparam int unsigned PIXELS = PIXELS_PER_REGION;
-  localparam int unsigned EXPIRY = 24;  // crossings from a hit to its expiry
-  localparam int unsigned HISTORY = 64;  // crossings kept by the model
   localparam longint ORIGIN = 64;  // clock edge that samples crossing 0
-  localparam longint RESPONSE_LIMIT = 64;
   localparam int unsigned WATCHDOG = 100_000;
   localparam int unsigned RESET_CLOCKS = 10;
 
-  typedef logic [PIXELS-1:0][TOT_W-1:0] tot_t;
-
-  typedef struct {
-    longint      edge_index;
-    pixcfg_req_t request;
-  } command_t;
-
-  typedef struct {
-    longint     issued;
-    pixel_cfg_t data;
-  } response_t;
-
-  typedef struct {
-    longint      crossing;
-    int unsigned row;
-    int unsigned col;
-    int unsigned length;
-  } pulse_t;
-
-  typedef struct {
-    longint             crossing;  // region crossing in which the broadcast arrives
-    logic [STAMP_W-1:0] stamp;
-    int unsigned        tag;
-  } trigger_t;
-
-  // CLOCK AND RESET
-  // Blocks on the rising edge see clock_count as the index of that edge, and
-  // blocks on the falling edge see the index of the next one.
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  longint clock_count = 0;
-
-  always #5 clk = ~clk;
-
-  // Flops start at random values and the reset stages only clear on a clock
-  // edge, so assertions stay off until reset has reached every level.
-  initial begin
-    #1 $assertoff;
-    repeat (RESET_CLOCKS) @(posedge clk);
-    $asserton;
-  end
-
-  always @(posedge clk) begin
-    clock_count <= clock_count + 1;
-  end
+  `include "column_bench.svh"
 
   // DESIGN UNDER TEST
   bcast_t                                            bcast;
@@ -101,72 +55,21 @@ module tb_matrix;
       .seu_o          (seu)
   );
 
-  // CHECK BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned errors = 0;
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors < 40) begin
-      $display("FAIL at clock %0d: %s", clock_count, message);
-    end
-  endfunction
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      fail(message);
-    end
-  endfunction
+  `include "pixel_bench.svh"
 
   // MODEL STATE
-  pixel_cfg_t cfg[PIXEL_ROWS][PIXEL_COLS];
-  int unsigned remaining[PIXEL_ROWS][PIXEL_COLS];  // samples still high
-  bit sample_now[PIXEL_ROWS][PIXEL_COLS];
-  logic [TOT_W-1:0] pending_code[PIXEL_ROWS][PIXEL_COLS];
   logic [PIXELS-1:0] hit_map[HISTORY][CORE_COLS][CORE_ROWS][REGIONS];
   tot_t hit_tot[HISTORY][CORE_COLS][CORE_ROWS][REGIONS];
-  bit triggered[HISTORY];
-  logic [HIT_OR_GROUPS-1:0] hit_or_expected[HISTORY];
   int occupancy[CORE_COLS][CORE_ROWS][REGIONS];
 
   col_word_t expected[CORE_COLS][$];
-  int unsigned free_tags[$];
   int unsigned lost_expected[CORE_COLS];
   int unsigned lost_seen[CORE_COLS];
-  longint planned_crossing = 0;
-  longint first_crossing = 1;
-  pulse_t forced[$];
-  trigger_t trigger_queue[$];
-  command_t commands[$];
 
   // Traffic knobs
   int unsigned density = 0;  // per mille of regions with a new pulse per crossing
-  int unsigned trigger_percent = 0;
-  int unsigned ready_percent = 100;
   int unsigned noise_percent = 0;  // discriminator noise for the hit-OR phase
   bit random_pulses = 1'b0;
-
-  function automatic logic [TOT_W-1:0] code_of(int unsigned length);
-    return (length < 15) ? TOT_W'(length) : TOT_OVERFLOW;
-  endfunction
-
-  function automatic int unsigned region_of(int unsigned row, int unsigned col);
-    return 4 * ((row % CORE_SIZE) / 2) + (col % CORE_SIZE) / 2;
-  endfunction
-
-  function automatic int unsigned pixel_of(int unsigned row, int unsigned col);
-    return 2 * (row % 2) + (col % 2);
-  endfunction
-
-  function automatic bit can_start(int unsigned row, int unsigned col);
-    return remaining[row][col] == 0 && !sample_now[row][col];
-  endfunction
-
-  function automatic void start_pulse(int unsigned row, int unsigned col, int unsigned length);
-    remaining[row][col] = length;
-    pending_code[row][col] = code_of(length);
-  endfunction
 
   function automatic void issue_trigger(longint at, longint target, int unsigned tag);
     int unsigned slot;
@@ -215,15 +118,7 @@ module tb_matrix;
     end
 
     previous = sample_now;
-    for (int index = forced.size() - 1; index >= 0; index--) begin
-      if (forced[index].crossing == x) begin
-        if (!can_start(forced[index].row, forced[index].col)) begin
-          $fatal(1, "directed pulse on a busy pixel");
-        end
-        start_pulse(forced[index].row, forced[index].col, forced[index].length);
-        forced.delete(index);
-      end
-    end
+    start_forced(x);
 
     if (random_pulses) begin
       for (int column = 0; column < CORE_COLS; column++) begin
@@ -231,24 +126,15 @@ module tb_matrix;
           for (int region = 0; region < REGIONS; region++) begin
             if ($urandom_range(
                     0, 999
-                ) < density && (MODEL_DEPTH == 0 ||
-                                occupancy[column][row][region] <= int'(MODEL_DEPTH) - 2)) begin
-              for (int pixel = 0; pixel < PIXELS; pixel++) begin
-                int unsigned prow;
-                int unsigned pcol;
-                prow = CORE_SIZE * row + 2 * (region / 4) + pixel / 2;
-                pcol = CORE_SIZE * column + 2 * (region % 4) + pixel % 2;
-                if ($urandom_range(0, 1) && can_start(prow, pcol)) begin
-                  start_pulse(prow, pcol, $urandom_range(1, 16));
-                end
-              end
+                ) < density && occupancy[column][row][region] <= int'(BUFFER_DEPTH) - 2) begin
+              pulse_region(CORE_SIZE * row + 2 * (region / 4),
+                           CORE_SIZE * column + 2 * (region % 4), 4);
             end
           end
         end
       end
     end
 
-    hit_or_expected[slot] = '0;
     for (int row = 0; row < PIXEL_ROWS; row++) begin
       for (int col = 0; col < PIXEL_COLS; col++) begin
         bit starting;
@@ -270,17 +156,15 @@ module tb_matrix;
           hit_tot[slot][column][row/CORE_SIZE][region_of(row, col)][pixel_of(row, col)] =
               pending_code[row][col];
         end
-        if (sample_now[row][col] && cfg[row][col].hit_or_en) begin
-          hit_or_expected[slot][pixel_of(row, col)] = 1'b1;
-        end
       end
     end
+    hit_or_expected[slot] = hit_or_groups();
 
     for (int column = 0; column < CORE_COLS; column++) begin
       for (int row = 0; row < CORE_ROWS; row++) begin
         for (int region = 0; region < REGIONS; region++) begin
           if (hit_map[slot][column][row][region] != '0) begin
-            if (occupancy[column][row][region] >= int'(MODEL_DEPTH)) begin
+            if (occupancy[column][row][region] >= int'(BUFFER_DEPTH)) begin
               lost_expected[column] += $countones(hit_map[slot][column][row][region]);
               hit_map[slot][column][row][region] = '0;
               hit_tot[slot][column][row][region] = '0;
@@ -292,13 +176,7 @@ module tb_matrix;
       end
     end
 
-    if ($urandom_range(0, 99) < trigger_percent && free_tags.size() != 0) begin
-      longint target;
-      target = x - $urandom_range(1, EXPIRY - 4);
-      if (target >= first_crossing && !triggered[target%HISTORY]) begin
-        issue_trigger(x + 1, target, free_tags.pop_front());
-      end
-    end
+    maybe_trigger(x);
     planned_crossing = x;
   endfunction
 
@@ -306,8 +184,8 @@ module tb_matrix;
   // Fields that the matrix ignores in a clock carry random values, so that
   // the latency check sees a new word on every clock.
   always @(negedge clk) begin
-    longint next;
-    longint arrival;
+    longint   next;
+    trigger_t sent;
 
     next  = clock_count;
     // Like the periphery, the driver sends nothing until well after reset.
@@ -325,41 +203,15 @@ module tb_matrix;
       col_ready[column] = ($urandom_range(0, 99) < ready_percent);
     end
 
-    if (next + BCAST_LATENCY >= ORIGIN + PHASES) begin
-      arrival = next + BCAST_LATENCY - ORIGIN;
-      if (arrival % PHASES == 0) begin
-        bcast.bx_strobe = 1'b1;
-        bcast.bx_stamp  = STAMP_W'(arrival / PHASES);
-      end
-      if (arrival % PHASES == 4) begin
-        bcast.expire_valid = 1'b1;
-        bcast.expire_stamp = STAMP_W'(arrival / PHASES - EXPIRY);
-      end
-      if (trigger_queue.size() != 0 && trigger_queue[0].crossing < arrival / PHASES) begin
-        $fatal(1, "trigger for crossing %0d was not sent in time", trigger_queue[0].crossing);
-      end
-      if (arrival % PHASES == 2 && trigger_queue.size() != 0 &&
-          trigger_queue[0].crossing == arrival / PHASES) begin
-        bcast.trig_valid = 1'b1;
-        bcast.trig_stamp = trigger_queue[0].stamp;
-        bcast.trig_tag   = TAG_W'(trigger_queue[0].tag);
-        void'(trigger_queue.pop_front());
-      end
-    end
+    void'(crossing_fields(bcast, next, sent));
 
     if (next >= ORIGIN && (next - ORIGIN) % PHASES == 2) begin
       plan_crossing((next - ORIGIN) / PHASES + 1);
-      for (int row = 0; row < PIXEL_ROWS; row++) begin
-        for (int col = 0; col < PIXEL_COLS; col++) begin
-          discriminator[row][col] = sample_now[row][col];
-        end
-      end
+      drive_discriminator();
     end
 
-    if (commands.size() != 0 && commands[0].edge_index == next) begin
-      bcast.pixcfg = commands[0].request;
-      void'(commands.pop_front());
-    end
+    add_command(bcast, next);
+    note_write(bcast.pixcfg, next);
   end
 
   // BROADCAST LATENCY AT EVERY CORE AND COLUMN HEAD
@@ -387,8 +239,30 @@ module tb_matrix;
     end
   end
 
-  for (genvar column = 0; column < CORE_COLS; column++) begin : g_column_probe
-    for (genvar row = 0; row < CORE_ROWS; row++) begin : g_core_probe
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_head_probe
+    always @(posedge clk) begin
+      if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
+        check(
+            u_matrix.g_column[column].u_column.u_head.trig_valid_q ==
+              sent[clock_count-BCAST_LATENCY].trig_valid && (!sent[clock_count-BCAST_LATENCY]
+              .trig_valid || u_matrix.g_column[column].u_column.u_head.trig_tag_q ==
+              sent[clock_count-BCAST_LATENCY].trig_tag),
+            $sformatf(
+            "column head %0d trigger differs from bcast_i %0d clocks earlier", column, BCAST_LATENCY
+            ));
+        latency_checked++;
+      end
+    end
+  end
+
+  // A core built as a library has no visible insides. Without it
+  // (OMR_CORE_PROBES), every core's broadcast register is compared and one
+  // core's token state takes an upset.
+`ifdef OMR_CORE_PROBES
+  event core_upset_due;
+
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_core_probe_column
+    for (genvar row = 0; row < CORE_ROWS; row++) begin : g_row
       always @(posedge clk) begin
         if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
           check(u_matrix.g_column[column].u_column.g_core[row].u_core.bcast_q == column_view(
@@ -402,95 +276,76 @@ module tb_matrix;
         end
       end
     end
-
-    always @(posedge clk) begin
-      if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
-        check(
-            u_matrix.g_column[column].u_column.u_head.trig_valid_q ==
-              sent[clock_count-BCAST_LATENCY].trig_valid && (!sent[clock_count-BCAST_LATENCY]
-              .trig_valid || u_matrix.g_column[column].u_column.u_head.trig_tag_q ==
-              sent[clock_count-BCAST_LATENCY].trig_tag),
-            $sformatf(
-            "column head %0d trigger differs from bcast_i %0d clocks earlier", column, BCAST_LATENCY
-            ));
-      end
-    end
   end
 
-  // PIXEL CONFIGURATION MODEL
-  response_t responses[$];
-  int unsigned reads_checked = 0;
-  int unsigned reads_unanswerable = 0;
+  always @(core_upset_due) begin
+    u_matrix.g_column[CORE_COLS-2].u_column.g_core[CORE_ROWS-1].u_core.u_readout.u_state
+        .u_copy_a.value_q[REGIONS+TAG_W] = !u_matrix.g_column[CORE_COLS-2].u_column
+        .g_core[CORE_ROWS-1].u_core.u_readout.u_state.u_copy_a.value_q[REGIONS+TAG_W];
+  end
+`endif
 
-  task automatic pixcfg(longint at, pixcfg_op_e op, int unsigned row, int unsigned column,
-                        logic [MAX_CORE_COLS-1:0] columns, logic [CORE_SIZE-1:0] mask,
-                        logic [PIXEL_CFG_W-1:0] fields, pixel_cfg_t data);
-    pixcfg_req_t request;
-    request = '0;
-    request.op = op;
-    request.row = PIX_ROW_W'(row);
-    request.read_column = PIX_COL_W'(column);
-    request.column_mask = columns;
-    request.pixel_mask = mask;
-    request.field_mask = fields;
-    request.data = data;
-    commands.push_back('{edge_index: at, request: request});
-    if (op == PIXCFG_WRITE && row < PIXEL_ROWS) begin
-      for (int col = 0; col < PIXEL_COLS; col++) begin
-        if (columns[col/CORE_SIZE] && mask[col%CORE_SIZE]) begin
-          cfg[row][col] = (cfg[row][col] & ~fields) | (data & fields);
-        end
-      end
+  // CONFIGURATION WRITES AT THE PIXELS
+  // A write driven before edge E changes pixel_analog_o on edge E + BCAST_LATENCY
+  // in every core it selects. Its row is compared just before and just after.
+  typedef struct {
+    longint        edge_index;
+    int unsigned   row;
+    pixel_analog_t previous[PIXEL_COLS];
+    pixel_analog_t written[PIXEL_COLS];
+  } landing_t;
+
+  pixel_cfg_t  applied              [PIXEL_ROWS] [PIXEL_COLS];
+  landing_t    landings             [         $];
+  int unsigned landings_checked = 0;
+
+  function automatic void note_write(pixcfg_req_t request, longint next);
+    landing_t landing;
+    if (request.op != PIXCFG_WRITE || request.row >= PIXEL_ROWS) begin
+      return;
     end
-    if (op == PIXCFG_READ) begin
-      if (row < PIXEL_ROWS && column < PIXEL_COLS) begin
-        responses.push_back('{issued: at, data: cfg[row][column]});
-      end else begin
-        reads_unanswerable++;
+    landing.edge_index = next;
+    landing.row = request.row;
+    for (int col = 0; col < PIXEL_COLS; col++) begin
+      landing.previous[col] = analog_of(applied[request.row][col]);
+      if (request.column_mask[col/CORE_SIZE] && request.pixel_mask[col%CORE_SIZE]) begin
+        applied[request.row][col] = (applied[request.row][col] & ~request.field_mask) |
+            (request.data & request.field_mask);
       end
+      landing.written[col] = analog_of(applied[request.row][col]);
     end
-  endtask
+    landings.push_back(landing);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (pixcfg_rsp.valid) begin
-        if (responses.size() == 0) begin
-          fail($sformatf("unexpected configuration response %p", pixcfg_rsp));
-        end else begin
-          check(pixcfg_rsp.data == responses[0].data, $sformatf(
-                "configuration read %h, expected %h", pixcfg_rsp.data, responses[0].data));
-          check(clock_count - responses[0].issued <= RESPONSE_LIMIT, $sformatf(
-                "configuration read took %0d clocks", clock_count - responses[0].issued));
-          void'(responses.pop_front());
-          reads_checked++;
+      foreach (landings[index]) begin
+        if (clock_count == landings[index].edge_index + BCAST_LATENCY) begin
+          for (int col = 0; col < PIXEL_COLS; col++) begin
+            check(pixel_analog[landings[index].row][col] == landings[index].previous[col],
+                  $sformatf(
+                  "pixel (%0d, %0d) changed before its write landed", landings[index].row, col));
+          end
         end
-      end else begin
-        check(pixcfg_rsp == '0, "response data without valid");
+        if (clock_count == landings[index].edge_index + BCAST_LATENCY + 1) begin
+          for (int col = 0; col < PIXEL_COLS; col++) begin
+            check(pixel_analog[landings[index].row][col] == landings[index].written[col], $sformatf(
+                  "pixel (%0d, %0d) drives %p after its write, expected %p",
+                  landings[index].row,
+                  col,
+                  pixel_analog[landings[index].row][col],
+                  landings[index].written[col]
+                  ));
+          end
+          landings_checked++;
+        end
       end
-      if (responses.size() != 0 && clock_count - responses[0].issued > RESPONSE_LIMIT) begin
-        fail("configuration read never answered");
-        void'(responses.pop_front());
+      while (landings.size() != 0 &&
+             clock_count >= landings[0].edge_index + BCAST_LATENCY + 1) begin
+        void'(landings.pop_front());
       end
     end
   end
-
-  task automatic check_analog();
-    for (int row = 0; row < PIXEL_ROWS; row++) begin
-      for (int col = 0; col < PIXEL_COLS; col++) begin
-        pixel_analog_t want;
-        want.inject_en = cfg[row][col].inject_en;
-        want.feedback_trim = cfg[row][col].feedback_trim;
-        want.threshold_trim = cfg[row][col].threshold_trim;
-        check(pixel_analog[row][col] == want, $sformatf(
-              "pixel (%0d, %0d) drives %p, expected %p", row, col, pixel_analog[row][col], want));
-      end
-    end
-  endtask
-
-  task automatic wait_commands();
-    while (commands.size() != 0) @(negedge clk);
-    repeat (RESPONSE_LIMIT + 4) @(negedge clk);
-  endtask
 
   // HIT-OR
   // Crossing n shows on hit_or_o through every clock of crossing n+2.
@@ -581,24 +436,7 @@ module tb_matrix;
     end
   endtask
 
-  // UPSETS
-  int unsigned upsets = 0;
-  int unsigned corrections = 0;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      corrections += seu;
-    end
-  end
-
-  function automatic longint crossing_now();
-    return (clock_count - ORIGIN) / PHASES;
-  endfunction
-
-  task automatic wait_crossings(int unsigned count);
-    repeat (count * PHASES) @(negedge clk);
-  endtask
-
+  // SEQUENCE
   initial begin
     longint                          at;
     longint                          x;
@@ -606,14 +444,8 @@ module tb_matrix;
     logic        [MAX_CORE_COLS-1:0] columns;
     int unsigned                     loss_cases;
 
-    for (int row = 0; row < PIXEL_ROWS; row++) begin
-      for (int col = 0; col < PIXEL_COLS; col++) begin
-        cfg[row][col] = '{enable: 1'b1, default: '0};
-        remaining[row][col] = 0;
-        sample_now[row][col] = 1'b0;
-        discriminator[row][col] = 1'b0;
-      end
-    end
+    clear_model();
+    applied = cfg;
     for (int column = 0; column < CORE_COLS; column++) begin
       lost_expected[column] = 0;
       lost_seen[column] = 0;
@@ -624,17 +456,16 @@ module tb_matrix;
       end
     end
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      free_tags.push_back(tag);
       token_count[tag] = 0;
     end
     bcast = '0;
     col_ready = '1;
 
     // Outputs held at zero in reset
-    repeat (RESET_CLOCKS + 2) @(negedge clk);
+    repeat (RESET_CLOCKS) @(negedge clk);
     check(hit_or == '0 && col_valid == '0 && pixcfg_rsp == '0 && seu == 1'b0,
           "outputs not zero in reset");
-    rst_n = 1'b1;
+    release_reset(2);
     repeat (ORIGIN - 8) @(negedge clk);
     check_analog();
 
@@ -708,7 +539,7 @@ module tb_matrix;
         continue;
       end
       loss_cases++;
-      for (int step = 0; step < MODEL_DEPTH + 3 + column % 2; step++) begin
+      for (int step = 0; step < BUFFER_DEPTH + 3 + column % 2; step++) begin
         int unsigned prow;
         int unsigned pcol;
         prow = CORE_SIZE * row + 4 + step % 2;
@@ -719,12 +550,12 @@ module tb_matrix;
         end
       end
     end
-    while (planned_crossing < x + MODEL_DEPTH + 6) @(negedge clk);
+    while (planned_crossing < x + BUFFER_DEPTH + 6) @(negedge clk);
     wait_crossings(EXPIRY + 4);
     check_loss();
     check(loss_cases > 0 && lost_expected[0] > 0, "the loss case lost nothing in the model");
 
-    // Readout traffic with back-pressure and two upsets
+    // Readout traffic with back-pressure and upsets
     density = READOUT_DENSITY;
     trigger_percent = 40;
     ready_percent = 70;
@@ -739,10 +570,15 @@ module tb_matrix;
         upsets++;
         wait_crossings(60);
         @(negedge clk);
-        u_matrix.g_column[CORE_COLS-2].u_column.g_core[CORE_ROWS-1].u_core.u_readout.u_state
-            .u_copy_a.value_q[REGIONS+TAG_W] = !u_matrix.g_column[CORE_COLS-2].u_column
-            .g_core[CORE_ROWS-1].u_core.u_readout.u_state.u_copy_a.value_q[REGIONS+TAG_W];
+        u_matrix.g_column[CORE_COLS-1].u_column.u_head.u_state.u_copy_c.value_q[TOKEN_DELAY] =
+            !u_matrix.g_column[CORE_COLS-1].u_column.u_head.u_state.u_copy_c.value_q[TOKEN_DELAY];
         upsets++;
+`ifdef OMR_CORE_PROBES
+        wait_crossings(60);
+        @(negedge clk);
+        ->core_upset_due;
+        upsets++;
+`endif
       end
     join
     random_pulses   = 1'b0;
@@ -755,23 +591,16 @@ module tb_matrix;
           "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
-    $display("matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d records",
-             latency_checked, reads_checked, hit_or_checked, hit_or_ones, records_seen);
-    if (checks == 0 || latency_checked == 0 || reads_checked == 0 || tokens_seen == 0 ||
-        reads_unanswerable == 0 || (MODEL_DEPTH != 0 && records_seen == 0)) begin
-      fail("nothing was checked");
-    end
-    if (errors == 0) begin
-      $display("TEST PASSED (%0d checks)", checks);
-    end else begin
-      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
-    end
-    $finish;
-  end
-
-  initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish in %0d clocks", WATCHDOG);
+    finish_test($sformatf(
+                "matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d records",
+                latency_checked,
+                reads_checked,
+                hit_or_checked,
+                hit_or_ones,
+                records_seen
+                ),
+                latency_checked != 0 && landings_checked != 0 && reads_checked != 0 && tokens_seen != 0 &&
+                    reads_unanswerable != 0 && records_seen != 0);
   end
 
 endmodule
