@@ -9,13 +9,29 @@ rm -rf "$results"
 mkdir -p "$results"
 [ "${OMR_COVERAGE:-0}" = 1 ] && touch "$results/coverage_run"
 known=$(grep -oP '^- Test ``\K[a-z0-9_]+' "$root/doc/known_issues.rst" 2>/dev/null || true)
-# Top-level tests (top_*) build the whole 64 x 64 chip, about ten minutes each,
-# so they run in make test-top and not here.
+# Top-level tests share one build per parameter set. They start first, one
+# test of every set ahead of the rest, so the builds run side by side. The
+# tests at 192 x 224 need longer than CI allows and run in make test-top.
+top_only="top_large top_large_event"
 all_tests=$(cd "$root/dv/tests" && ls -d */ | tr -d /)
+top_order() {
+  local name flags seen="" first="" rest=""
+  for name in "$@"; do
+    flags=$(cat "$root/dv/tests/$name/"{vflags,files.f,top} 2>/dev/null | tr '\n' ' ')
+    if printf '%s\n' "$seen" | grep -qxF -- "$flags"; then
+      rest="$rest $name"
+    else
+      seen="$seen"$'\n'"$flags"
+      first="$first $name"
+    fi
+  done
+  echo $first $rest
+}
 if [ "${TOP_TESTS:-0}" = 1 ]; then
-  tests=${TESTS:-$(echo "$all_tests" | grep '^top_')}
+  tests=${TESTS:-$top_only}
 else
-  tests=${TESTS:-$(echo "$all_tests" | grep -v '^top_')}
+  top_ci=$(echo "$all_tests" | grep '^top_' | grep -vxF -f <(printf '%s\n' $top_only))
+  tests=${TESTS:-$(top_order $top_ci; echo "$all_tests" | grep -v '^top_')}
 fi
 
 run_one() {

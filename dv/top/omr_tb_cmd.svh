@@ -122,9 +122,9 @@ class omr_cmd_source;
           trigger_collisions++;
           return 0;
         end
-        pattern = type_index(slot_frame[slot][15:8]) + 1;
+        pattern = type_code(slot_frame[slot][15:8]) + 1;
         pattern |= 1 << (3 - k);
-        slot_frame[slot] = {TYPE_SYMBOL[pattern-1], slot_frame[slot][7:0]};
+        slot_frame[slot] = {type_symbol(pattern - 1), slot_frame[slot][7:0]};
       end else begin
         pattern = 1 << (3 - k);
         if (tag < 0) tag = int'(urand(32));
@@ -140,7 +140,7 @@ class omr_cmd_source;
   function bit schedule_frame(int slot, bit [15:0] frame);
     if (slot_busy(slot)) return 0;
     slot_frame[slot] = frame;
-    slot_is_trigger[slot] = (type_index(frame[15:8]) >= 0 && type_index(frame[15:8]) < 15);
+    slot_is_trigger[slot] = (type_code(frame[15:8]) >= 0 && type_code(frame[15:8]) < 15);
     return 1;
   endfunction
 
@@ -284,11 +284,11 @@ class omr_cmd_model;
   endfunction
 
   function void decide(bit [15:0] frame, bit [7:0] successor, int c, int d);
-    int ti = type_index(frame[15:8]);
-    int si = type_index(successor);
-    bit type_ok = ti >= 0 && ti < NUM_TYPE_ASSIGNED;
+    int ti = type_code(frame[15:8]);
+    int si = type_code(successor);
+    bit type_ok = ti >= 0;
     bit frame_ok = type_ok && data_valid(ti, frame[7:0]);
-    bit successor_ok = si >= 0 && si < NUM_TYPE_ASSIGNED;
+    bit successor_ok = si >= 0;
     if (!frame_ok) begin
       cmd_invalid++;
       if (type_ok && ti < 15) trig_lost++;

@@ -1,4 +1,5 @@
 // ENVIRONMENT AND SCOREBOARD
+`define OMR_TB_FLUSH_WINDOW
 class omr_env;
   int core_rows;
   int core_cols;
@@ -32,6 +33,10 @@ class omr_env;
   bit allow_stale;
   bit allow_coalesced;
   bit trigger_injections;
+  string plant;  // scoreboard self-test: tot, missing, untriggered, l1id or tag
+  bit planted;
+  int flush_from;  // decision crossings of the events a watchdog flush may close
+  int flush_until;
 
   // CHECK STATE
   int hit_or_expect[int];
@@ -80,7 +85,10 @@ class omr_env;
     trigger_rate = 1.0 / 40.0;
     trigger_until = 1 << 30;
     trigger_limit = 1 << 30;
+    flush_from = 1 << 30;
+    flush_until = -1;
     injection_tot = 6;
+    if ($value$plusargs("plant=%s", plant)) omr_log::note($sformatf("scoreboard self-test: one wrong %s expectation is planted", plant));
   endfunction
 
   // RESET
@@ -248,7 +256,7 @@ class omr_env;
                event_in.bcid == previous_bcid && entries_high >= EVENT_FIFO_DEPTH) ecr_pending = 1;
       else omr_log::error($sformatf("%s: L1ID after an ECR, previous %0d", name, previous_l1id));
     end else
-      omr_log::check(event_in.l1id == ((previous_l1id + 1) & 16'hFFFF), $sformatf("%s: previous L1ID was %0d", name, previous_l1id));
+      omr_log::check(event_in.l1id == ((previous_l1id + 1 + int'(plant_now("l1id"))) & 16'hFFFF), $sformatf("%s: previous L1ID was %0d", name, previous_l1id));
     previous_l1id = event_in.l1id;
     item.l1id = event_in.l1id;
 
@@ -262,7 +270,7 @@ class omr_env;
     previous_bcid = event_in.bcid;
     previous_d = item.d;
     omr_log::check(!event_in.tag_error, $sformatf("%s: tag error flag", name));
-    omr_log::check(!event_in.timeout, $sformatf("%s: timeout flag", name));
+    omr_log::check(!event_in.timeout || flushable(item), $sformatf("%s: timeout flag", name));
     omr_log::check(!event_in.duplicate, $sformatf("%s: duplicate flag", name));
     omr_log::check(allow_stale || !event_in.stale, $sformatf("%s: stale flag", name));
     if (event_in.empty) begin
@@ -275,6 +283,11 @@ class omr_env;
     end
     model.event_latency_max = max_int(model.event_latency_max, event_in.trailer_crossing - item.d);
     model.done.push_back(item);
+  endfunction
+
+  // Events in the flush window may time out, lose hits or find the pool blocked.
+  function bit flushable(omr_exp_event item);
+    return item.d >= flush_from && item.d <= flush_until;
   endfunction
 
   // A tag is held from the issue slot of its crossing until its event closes.
@@ -303,9 +316,9 @@ class omr_env;
                      $sformatf("%s: coalesced although at most %0d descriptors can be waiting", name, entries_high));
     end else begin
       omr_log::check(entries_low < EVENT_FIFO_DEPTH - 8, $sformatf("%s: not coalesced although %0d descriptors are waiting", name, entries_low));
-      if (item.empty)
+      if (item.empty && !flushable(item))
         omr_log::check(open_high >= num_tags, $sformatf("%s: flagged empty although at most %0d tags can be in use", name, open_high));
-      else omr_log::check(open_low < num_tags, $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
+      else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
     item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
     item.pop_lb = previous_close;
@@ -326,11 +339,13 @@ class omr_env;
 
   function void check_hits(omr_exp_event item, omr_rx_event event_in, string name);
     exp_hit_t hits[int];
-    int limit = int'(model.regs[REG_EVENT_LIMIT][11:0]);
+    int limit = int'(model.regs[REG_EVENT_LIMIT]);
     int previous_key = -1;
     bit lenient = event_in.truncated || event_in.stale;
+    bit flushed = flushable(item);
     if (item.latency_fuzzy) return;
     model.collect(item, hits);
+    if (hits.num() > 0 && event_in.records.size() > 0) plant_hits(hits);
     if (event_in.truncated) omr_log::check(limit != 0 && event_in.count == limit, $sformatf("%s: truncated with %0d records, limit %0d", name, event_in.count, limit));
     else if (limit != 0) omr_log::check(event_in.count <= limit, $sformatf("%s: %0d records over the limit %0d", name, event_in.count, limit));
     foreach (event_in.records[i]) begin
@@ -357,7 +372,12 @@ class omr_env;
           omr_log::error($sformatf("%s: unexpected hit at row %0d column %0d ToT %0d:%s", name, row, col, record.tot[p], model.explain_pixel(row, col)));
           continue;
         end
+        if (hits[index].hit == null) begin
+          omr_log::error($sformatf("%s: hit at row %0d column %0d appears twice in the event", name, row, col));
+          continue;
+        end
         code = hits[index].hit.code(model.now);
+        if (!hits[index].hit.fuzzy && !event_in.stale && code >= 0 && plant_now("tot")) code = (code + 1) % 16;
         hits[index].hit.seen++;
         omr_log::check(hits[index].hit.seen == 1, $sformatf("%s: hit at row %0d column %0d appears again", name, row, col));
         if (!hits[index].must) model.hits_may_seen++;
@@ -372,10 +392,41 @@ class omr_env;
         model.hits_checked++;
         continue;
       end
-      if (hits[index].must && !lenient)
+      // A truncated event keeps the records that come first in merge order.
+      if (hits[index].must && !flushed && (!lenient || (!event_in.stale && hit_key(hits[index].hit) < previous_key)))
         omr_log::error($sformatf("%s: missing hit at row %0d column %0d ToT %0d (edge in %0d)", name, hits[index].hit.row,
                                  hits[index].hit.col, hits[index].hit.code(model.now), hits[index].hit.m));
     end
+  endfunction
+
+  function bit plant_now(string kind);
+    if (plant != kind || planted) return 0;
+    planted = 1;
+    omr_log::note($sformatf("scoreboard self-test: %s expectation planted", kind));
+    return 1;
+  endfunction
+
+  // A hit taken out of the expectation must show up as unexpected, and a
+  // made-up hit as missing.
+  function void plant_hits(ref exp_hit_t hits[int]);
+    int index;
+    if (!hits.first(index)) return;
+    if (hits[index].must && plant_now("untriggered")) hits.delete(index);
+    else if (hits[index].must && plant_now("missing")) begin
+      exp_hit_t slot = hits[index];
+      int other = 0;
+      while (hits.exists(other)) other++;
+      slot.hit = new();
+      slot.hit.row = other / cols;
+      slot.hit.col = other % cols;
+      slot.hit.length = 3;
+      slot.hit.limit = 15;
+      hits[other] = slot;
+    end
+  endfunction
+
+  function int hit_key(omr_hit hit);
+    return ((hit.col / 8) << 16) | ((hit.row / 8) << 8) | region_of(hit.row, hit.col);
   endfunction
 
   // READBACK, STATUS, MARKERS

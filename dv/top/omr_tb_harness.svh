@@ -1,5 +1,3 @@
-  // Included in the body of every top-level testbench, after CORE_ROWS,
-  // CORE_COLS, BUFFER_DEPTH, NUM_TAGS and MAX_LATENCY are declared.
   localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
   localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
   localparam int CHIP_ID = 5;
@@ -53,6 +51,8 @@
   bit bx_previous;
   bit adc_start_previous;
   int reset_low_clocks;
+  int release_edges;  // rising clock edges since rst_ni rose
+  bit adc_stray;  // one adc_valid_i pulse with nothing outstanding
   bit reset_low_seen;
   bit awaiting_crossing;
   logic [LANES-1:0][LANE_WORD_W-1:0] lane_word_held;
@@ -76,9 +76,23 @@
     bx_previous = 0;
     adc_start_previous = 0;
     reset_low_clocks = 0;
+    release_edges = 0;
+    adc_stray = 0;
     reset_low_seen = 0;
     awaiting_crossing = 1;
-    if (!$value$plusargs("max_clocks=%d", max_clocks)) max_clocks = 2_000_000;
+    if (!$value$plusargs("max_clocks=%d", max_clocks)) $fatal(1, "no watchdog, pass +max_clocks=N");
+  end
+
+  // The internal reset reaches the distributed flops only a few clocks after
+  // rst_ni falls at power-on, so until then the design's assertions see random
+  // state. They are switched off for those clocks unless +power_on_asserts.
+  initial begin
+    if (!$test$plusargs("power_on_asserts")) begin
+      #0.5 $assertoff(0, u_dut);
+      repeat (RESET_STAGES + 4) @(posedge clk);
+      omr_log::check(!rst_n, "power-on reset released before the assertions were switched on");
+      $asserton(0, u_dut);
+    end
   end
 
   always #1.5625 clk = ~clk;
@@ -96,13 +110,18 @@
     if (!rst_n) begin
       reset_low_seen = 1;
       reset_low_clocks++;
+      release_edges = 0;
       awaiting_crossing = 1;
-      if (reset_low_clocks > 2) check_reset_outputs();
-    end else reset_low_clocks = 0;
+      check_reset_outputs();
+    end else begin
+      reset_low_clocks = 0;
+      if (awaiting_crossing) release_edges++;
+    end
     if (awaiting_crossing && rst_n && !bx_clk && reset_low_seen)
       omr_log::check(lane_word == '0 && !cal_inject && hit_or == '0 && !adc_start, "reset: outputs not zero before crossing 0");
     if (rst_n && bx_clk && !bx_previous) begin
       if (!awaiting_crossing) omr_log::check(phase == 7, $sformatf("bx_clk_o rises after phase %0d", phase));
+      else omr_log::check(release_edges == 7, $sformatf("reset: bx_clk_o rises on clock edge %0d after the release, expected 7", release_edges));
       awaiting_crossing = 0;
       phase = 0;
       crossing_start();
@@ -120,7 +139,11 @@
     end
     adc_start_previous = adc_start;
     adc_valid = 0;
-    if (rst_n && env.adc.tick(clocks, conversion, channel)) begin
+    if (adc_stray) begin
+      adc_valid = 1;
+      adc_data = ADC_W'(12'hABC);
+      adc_stray = 0;
+    end else if (rst_n && env.adc.tick(clocks, conversion, channel)) begin
       adc_valid = 1;
       adc_data = conversion;
       env.adc_returned(channel, int'(conversion), clocks);
@@ -170,15 +193,29 @@
     chip_reset(20);
   endtask
 
-  // The reset is asserted between clock edges, since it is asynchronous.
-  task automatic chip_reset(int hold_clocks, realtime offset = 0.0);
+  // The reset is asserted between clock edges, since it is asynchronous,
+  // before or after the rising edge.
+  task automatic chip_reset(int hold_clocks, bit after_rise = 0);
+    reset_assert(after_rise);
+    repeat (hold_clocks) @(negedge clk);
+    reset_release();
+  endtask
+
+  // Constant delays only, so the simulator needs no zero-delay scheduling.
+  task automatic reset_assert(bit after_rise = 0);
     @(negedge clk);
-    #(offset);
+    if (after_rise) #2.2;
+    else #0.7;
     rst_n = 0;
     env.reset_asserted();
-    repeat (hold_clocks) @(negedge clk);
+  endtask
+
+  // The release comes a little after a falling edge, so the bench sees it
+  // from the next one on. Returns in phase 0 of crossing 0.
+  task automatic reset_release();
+    @(negedge clk);
     check_analog_zero();
-    rst_n = 1;
+    #0.3 rst_n = 1;
     while (awaiting_crossing) @(negedge clk);
   endtask
 

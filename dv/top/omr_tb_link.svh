@@ -316,14 +316,14 @@ class omr_link_rx;
         end
         current.trailer_chip = int'(p[55:53]);
         current.trailer_l1id = int'(p[52:37]);
-        current.count = int'(p[36:25]);
-        current.truncated = p[24];
-        current.duplicate = p[23];
-        current.timeout = p[22];
-        current.stale = p[21];
-        current.tag_error = p[20];
+        current.count = int'(p[36:21]);
+        current.truncated = p[20];
+        current.duplicate = p[19];
+        current.timeout = p[18];
+        current.stale = p[17];
+        current.tag_error = p[16];
         current.trailer_crossing = block.crossing;
-        omr_log::check(p[19:0] == '0, $sformatf("link rx: trailer with nonzero reserved bits %h", p));
+        omr_log::check(p[15:0] == '0, $sformatf("link rx: trailer with nonzero reserved bits %h", p));
         decode_records(current);
         events.push_back(current);
         in_event = 0;
@@ -486,8 +486,8 @@ class omr_ref_tx;
       for (int i = 0; i < 64; i++) payload[63-i] = bits[64*w+i];
       push_block(0, payload);
     end
-    push_block(1, {BLK_TRAILER, 3'(chip_of(event_in)), 16'(event_in.l1id), 12'(event_in.records.size()), event_in.truncated,
-                   event_in.duplicate, event_in.timeout, event_in.stale, event_in.tag_error, 20'h0});
+    push_block(1, {BLK_TRAILER, 3'(chip_of(event_in)), 16'(event_in.l1id), 16'(event_in.records.size()), event_in.truncated,
+                   event_in.duplicate, event_in.timeout, event_in.stale, event_in.tag_error, 16'h0});
   endfunction
 
   function int chip_of(omr_rx_event event_in);

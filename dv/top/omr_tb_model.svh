@@ -270,7 +270,6 @@ class omr_model;
     case (addr)
       8'h00: return 16'h01FF;
       8'h01: return 16'h01FF;
-      8'h02: return 16'h0FFF;
       8'h04: return 16'h0003;
       8'h06: return 16'h00FF;
       8'h08: return 16'h00FF;

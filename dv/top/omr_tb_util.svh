@@ -1,7 +1,10 @@
 // SIZES AND HELPERS
 localparam int MAX_PIX_ROWS = MAX_CORE_ROWS * CORE_SIZE;
 localparam int MAX_PIX_COLS = MAX_CORE_COLS * CORE_SIZE;
-localparam int NUM_TYPE_ASSIGNED = 30;
+
+// Command codes of the bench: 0 to 14 are TRIGGER_1 to TRIGGER_15, 22 to 29
+// are DATA_0 to DATA_7. They are not positions in the symbol table.
+localparam int NUM_COMMAND_CODES = 30;
 localparam int TI_SYNC = 15;
 localparam int TI_IDLE = 16;
 localparam int TI_ECR = 17;
@@ -90,8 +93,46 @@ function automatic int ones_count8(bit [7:0] word);
 endfunction
 
 // SYMBOLS AND FRAMES
-function automatic int type_index(bit [7:0] symbol);
-  for (int i = 0; i < 35; i++) if (TYPE_SYMBOL[i] == symbol) return i;
+function automatic bit [7:0] type_symbol(int code);
+  case (code)
+    0: return SYM_TRIGGER_1;
+    1: return SYM_TRIGGER_2;
+    2: return SYM_TRIGGER_3;
+    3: return SYM_TRIGGER_4;
+    4: return SYM_TRIGGER_5;
+    5: return SYM_TRIGGER_6;
+    6: return SYM_TRIGGER_7;
+    7: return SYM_TRIGGER_8;
+    8: return SYM_TRIGGER_9;
+    9: return SYM_TRIGGER_10;
+    10: return SYM_TRIGGER_11;
+    11: return SYM_TRIGGER_12;
+    12: return SYM_TRIGGER_13;
+    13: return SYM_TRIGGER_14;
+    14: return SYM_TRIGGER_15;
+    TI_SYNC: return SYM_SYNC;
+    TI_IDLE: return SYM_IDLE;
+    TI_ECR: return SYM_ECR;
+    TI_BCR: return SYM_BCR;
+    TI_CAL: return SYM_CAL;
+    TI_WRREG: return SYM_WRREG;
+    TI_RDREG: return SYM_RDREG;
+    TI_DATA0: return SYM_DATA_0;
+    TI_DATA0 + 1: return SYM_DATA_1;
+    TI_DATA0 + 2: return SYM_DATA_2;
+    TI_DATA0 + 3: return SYM_DATA_3;
+    TI_DATA0 + 4: return SYM_DATA_4;
+    TI_DATA0 + 5: return SYM_DATA_5;
+    TI_DATA0 + 6: return SYM_DATA_6;
+    TI_DATA0 + 7: return SYM_DATA_7;
+    default: $fatal(1, "no type symbol for command code %0d", code);
+  endcase
+  return '0;
+endfunction
+
+// command code of an assigned type symbol, -1 for any other byte
+function automatic int type_code(bit [7:0] symbol);
+  for (int code = 0; code < NUM_COMMAND_CODES; code++) if (type_symbol(code) == symbol) return code;
   return -1;
 endfunction
 
@@ -101,11 +142,11 @@ function automatic int data_index(bit [7:0] symbol);
 endfunction
 
 function automatic bit [15:0] frame_trigger(int pattern, int tag);
-  return {TYPE_SYMBOL[pattern-1], DATA_SYMBOL[tag]};
+  return {type_symbol(pattern - 1), DATA_SYMBOL[tag]};
 endfunction
 
-function automatic bit [15:0] frame_typed(int type_idx, int value);
-  return {TYPE_SYMBOL[type_idx], DATA_SYMBOL[value]};
+function automatic bit [15:0] frame_typed(int code, int value);
+  return {type_symbol(code), DATA_SYMBOL[value]};
 endfunction
 
 function automatic int chip_field(bit broadcast, int chip);
@@ -113,7 +154,7 @@ function automatic int chip_field(bit broadcast, int chip);
 endfunction
 
 function automatic bit [15:0] frame_data(bit [7:0] value);
-  return {TYPE_SYMBOL[TI_DATA0+int'(value[7:5])], DATA_SYMBOL[int'(value[4:0])]};
+  return {type_symbol(TI_DATA0 + int'(value[7:5])), DATA_SYMBOL[int'(value[4:0])]};
 endfunction
 
 // PIXEL GEOMETRY

@@ -1,3 +1,4 @@
 +incdir+${OMR_ROOT}/dv/top
++incdir+${OMR_ROOT}/dv/top/tests
 ${OMR_ROOT}/dv/top/omr_tb_pkg.sv
-${OMR_ROOT}/dv/tests/top_dr8/tb_top_dr8.sv
+${OMR_ROOT}/dv/top/tb_top.sv

@@ -1,0 +1,72 @@
+module tb_top #(
+    parameter int unsigned CORE_ROWS = 8,
+    parameter int unsigned CORE_COLS = 8,
+    parameter int unsigned BUFFER_DEPTH = 8,
+    parameter int unsigned NUM_TAGS = 32,
+    parameter int unsigned MAX_LATENCY = 500
+);
+  import omr_pkg::*;
+  import omr_symbols_pkg::*;
+  import omr_tb_pkg::*;
+
+`include "omr_tb_harness.svh"
+
+  // TESTS
+`include "top_bcid_wrap.svh"
+`include "top_burst.svh"
+`include "top_calib.svh"
+`include "top_cmd_slip.svh"
+`include "top_dr1.svh"
+`include "top_dr2.svh"
+`include "top_dr3.svh"
+`include "top_dr5.svh"
+`include "top_dr7.svh"
+`include "top_dr8.svh"
+`include "top_event_limit.svh"
+`include "top_ecr_bcr.svh"
+`include "top_ecr_tags.svh"
+`include "top_expiry.svh"
+`include "top_lanes.svh"
+`include "top_large.svh"
+`include "top_main.svh"
+`include "top_params.svh"
+`include "top_regs.svh"
+`include "top_reset.svh"
+`include "top_reset_access.svh"
+`include "top_seu.svh"
+`include "top_token_loss.svh"
+
+  initial begin
+    string name;
+    if (!$value$plusargs("test=%s", name)) $fatal(1, "no test named, pass +test=NAME");
+    $display("test %s, %0d x %0d cores, buffer depth %0d, %0d tags, maximum latency %0d", name, CORE_ROWS, CORE_COLS,
+             BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY);
+    case (name)
+      "bcid_wrap": test_bcid_wrap();
+      "burst": test_burst();
+      "calib": test_calib();
+      "cmd_slip": test_cmd_slip();
+      "dr1": test_dr1();
+      "dr2": test_dr2();
+      "dr3": test_dr3();
+      "dr5": test_dr5();
+      "dr7": test_dr7();
+      "dr8": test_dr8();
+      "ecr_bcr": test_ecr_bcr();
+      "ecr_tags": test_ecr_tags();
+      "event_limit": test_event_limit();
+      "expiry": test_expiry();
+      "lanes": test_lanes();
+      "large": test_large();
+      "large_event": test_large_event();
+      "main": test_main();
+      "params": test_params();
+      "regs": test_regs();
+      "reset": test_reset();
+      "reset_access": test_reset_access();
+      "seu": test_seu();
+      "token_loss": test_token_loss();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  end
+endmodule

@@ -1,0 +1,25 @@
+  // Hits only in core row 0, the one farthest from the periphery, with a
+  // trigger in every crossing.
+  task automatic dr1_core_run(int first, int crossings, real density);
+    env.sensor.row_low = 0;
+    env.sensor.row_high = CORE_SIZE - 1;
+    env.sensor.density = density;
+    for (int n = first; n < first + crossings; n++) void'(trigger_at(n));
+    while (env.crossing < first - 2) @(posedge bx_clk);
+    env.sensor.random_on = 1;
+    while (env.crossing < first + crossings + 1) @(posedge bx_clk);
+    env.sensor.random_on = 0;
+    drain(15000);
+  endtask
+
+  task automatic test_dr1();
+    bench_start();
+    wait_lock();
+    write_reg(REG_LATENCY, 100);
+    dr1_core_run(env.crossing + 20, 160, 0.02);
+    write_reg(REG_LATENCY, 30);
+    dr1_core_run(env.crossing + 20, 120, 0.05);
+    read_counters();
+    drain();
+    finish_test(250);
+  endtask

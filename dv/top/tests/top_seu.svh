@@ -1,0 +1,303 @@
+  // UPSET REQUEST
+  typedef enum int {
+    SEU_HEAD_TAP,
+    SEU_HEAD_QUEUE,
+    SEU_HEAD_STATE,
+    SEU_EOC_STATE,
+    SEU_EOC_FULL,
+    SEU_EOC_WORD,
+    SEU_EOC_DEEP,
+    SEU_PHASE_HIGH,
+    SEU_PHASE_LOW,
+    SEU_NODE_VALID,
+    SEU_NODE_MAIN,
+    SEU_NODE_SKID,
+    SEU_RELEASE_IDLE,
+    SEU_RELEASE_TAG,
+    SEU_LOSS_ROOT
+  } seu_site_e;
+
+  localparam int SEU_GAP = 250;  // clocks between flips
+  localparam int SEU_SETTLE = 60;  // clocks from a flip to its readback
+  localparam int SEU_HEAD_POINTER_W = $clog2(NUM_TAGS) + 1;
+  localparam int SEU_HEAD_READ = TOKEN_DELAY - 1;
+
+  seu_site_e seu_site;
+  bit seu_armed;
+  bit seu_on_trigger;  // head tap: wait for a trigger at the head
+  int seu_unit;  // core column or merge node
+  int seu_bit;
+  int seu_copy;
+  bit seu_taken;
+  int seu_clock;
+  int seu_tap_clock[MAX_CORE_COLS];
+  int seu_flips;
+  int seu_round;
+  bit seu_walking;
+  bit seu_loss_alone;
+  string seu_results[$];
+
+  // One copy is flipped, and the copies are read back so that a flip that did not take fails.
+`define OMR_SEU_FLIP(site, position) \
+    begin \
+      case (seu_copy) \
+        0: site.u_copy_a.value_q[position] = ~site.u_copy_a.value_q[position]; \
+        1: site.u_copy_b.value_q[position] = ~site.u_copy_b.value_q[position]; \
+        default: site.u_copy_c.value_q[position] = ~site.u_copy_c.value_q[position]; \
+      endcase \
+      seu_taken = (site.u_copy_a.value_q[position] != site.u_copy_b.value_q[position]) || \
+                  (site.u_copy_b.value_q[position] != site.u_copy_c.value_q[position]); \
+      seu_clock = clocks; \
+      seu_armed = 0; \
+    end
+
+  // The uncorrectable case: copies a and b of one bit together.
+`define OMR_SEU_FLIP_TWO(site, position) \
+    begin \
+      site.u_copy_a.value_q[position] = ~site.u_copy_a.value_q[position]; \
+      site.u_copy_b.value_q[position] = ~site.u_copy_b.value_q[position]; \
+      seu_taken = (site.u_copy_a.value_q[position] == site.u_copy_b.value_q[position]) && \
+                  (site.u_copy_b.value_q[position] != site.u_copy_c.value_q[position]); \
+      seu_clock = clocks; \
+      seu_armed = 0; \
+    end
+
+  // UPSET SITES
+  // The core sites (stage entries and readout token state) are not here. The
+  // core is linked as a library, which hierarchical references cannot enter,
+  // so the column and token_upset unit tests flip them.
+  if (CORE_ROWS == 8 && CORE_COLS == 8) begin : g_seu
+    for (genvar c = 0; c < CORE_COLS; c++) begin : g_column
+      always @(negedge clk) begin
+        if (u_dut.u_matrix.g_column[c].u_column.u_head.u_trigger.u_copy_c.value_q[TAG_W]) seu_tap_clock[c] = clocks;
+        if (seu_armed && seu_unit == c) begin
+          // head
+          if (seu_site == SEU_HEAD_TAP && (!seu_on_trigger || u_dut.u_matrix.g_column[c].u_column.u_head.u_trigger.u_copy_c.value_q[TAG_W]))
+            `OMR_SEU_FLIP(u_dut.u_matrix.g_column[c].u_column.u_head.u_trigger, seu_bit)
+          else if (seu_site == SEU_HEAD_STATE && clocks - seu_tap_clock[c] inside {[2 : TOKEN_DELAY - 6]})
+            `OMR_SEU_FLIP(u_dut.u_matrix.g_column[c].u_column.u_head.u_state, seu_bit)
+
+          // end-of-column FIFO
+          else if (seu_site == SEU_EOC_STATE && u_dut.u_periphery.g_eoc[c].u_eoc_fifo.beat_valid_o)
+            `OMR_SEU_FLIP(u_dut.u_periphery.g_eoc[c].u_eoc_fifo.u_state, seu_bit)
+          else if (seu_site == SEU_EOC_FULL && !u_dut.u_periphery.g_eoc[c].u_eoc_fifo.col_ready_o)
+            `OMR_SEU_FLIP(u_dut.u_periphery.g_eoc[c].u_eoc_fifo.u_state, seu_bit)
+        end
+      end
+
+      // The queued tag is the one at the read index, from the tap until the token leaves.
+      for (genvar n = 0; n < NUM_TAGS; n++) begin : g_tag
+        always @(negedge clk) begin
+          if (seu_armed && seu_unit == c && seu_site == SEU_HEAD_QUEUE && clocks - seu_tap_clock[c] inside {[2 : TOKEN_DELAY - 6]} &&
+              u_dut.u_matrix.g_column[c].u_column.u_head.state_q.read.index == n)
+            `OMR_SEU_FLIP(u_dut.u_matrix.g_column[c].u_column.u_head.g_tag[n].u_tag, seu_bit)
+        end
+      end
+
+      for (genvar n = 0; n < EOC_FIFO_DEPTH; n++) begin : g_word
+        always @(negedge clk) begin
+          if (seu_armed && seu_unit == c && u_dut.u_periphery.g_eoc[c].u_eoc_fifo.beat_valid_o) begin
+            if (seu_site == SEU_EOC_WORD && u_dut.u_periphery.g_eoc[c].u_eoc_fifo.state_q.read_ptr == n)
+              `OMR_SEU_FLIP(u_dut.u_periphery.g_eoc[c].u_eoc_fifo.g_guard[n].u_guard, seu_bit)
+            else if (seu_site == SEU_EOC_DEEP && u_dut.u_periphery.g_eoc[c].u_eoc_fifo.u_state.u_copy_c.value_q[6:2] >= 2 &&
+                     (u_dut.u_periphery.g_eoc[c].u_eoc_fifo.state_q.read_ptr + 1) % EOC_FIFO_DEPTH == n)
+              `OMR_SEU_FLIP(u_dut.u_periphery.g_eoc[c].u_eoc_fifo.g_guard[n].u_guard, seu_bit)
+          end
+        end
+      end
+    end
+
+    // Nodes are numbered 0 to 3 on level 0, 4 and 5 on level 1, 6 at the root.
+    for (genvar level = 0; level < 3; level++) begin : g_level
+      for (genvar link = 0; link < (4 >> level); link++) begin : g_link
+        localparam int NODE = (level == 0) ? link : (level == 1) ? 4 + link : 6;
+        always @(negedge clk) begin
+          if (seu_armed && seu_unit == NODE) begin
+            if (seu_site == SEU_PHASE_HIGH && u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.right_phase_q)
+              `OMR_SEU_FLIP(u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_phase, 0)
+            else if (seu_site == SEU_PHASE_LOW && !u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.right_phase_q &&
+                     u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_valid.u_copy_c.value_q[1])
+              `OMR_SEU_FLIP(u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_phase, 0)
+            else if (seu_site == SEU_NODE_VALID && u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_valid.u_copy_c.value_q[1])
+              `OMR_SEU_FLIP(u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_valid, seu_bit)
+            else if (seu_site == SEU_NODE_MAIN && u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_valid.u_copy_c.value_q[1])
+              `OMR_SEU_FLIP(u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_main_guard, seu_bit)
+            else if (seu_site == SEU_NODE_SKID && u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.valid_q.skid)
+              `OMR_SEU_FLIP(u_dut.u_periphery.u_merge_tree.g_level[level].g_link[link].g_node.u_node.u_out.u_skid_guard, seu_bit)
+          end
+        end
+      end
+    end
+
+    // The root token is dropped by clearing the valid bit of its slot in two
+    // copies. A token alone in slot 0 leaves an empty beat, which breaks the
+    // beat shape, so that case is taken only when seu_loss_alone is set.
+    always @(negedge clk) begin
+      if (seu_armed && seu_site == SEU_LOSS_ROOT &&
+          u_dut.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node.u_out.u_valid.u_copy_c.value_q[1]) begin
+        if (u_dut.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node.u_out.u_main_guard.u_copy_c.value_q[3:0] == 4'b1110)
+          `OMR_SEU_FLIP_TWO(u_dut.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node.u_out.u_main_guard, 3)
+        else if (seu_loss_alone && u_dut.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node.u_out.u_main_guard.u_copy_c.value_q[3:0] == 4'b0101)
+          `OMR_SEU_FLIP_TWO(u_dut.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node.u_out.u_main_guard, 2)
+      end
+    end
+
+    // event builder release pulse and tag
+    always @(negedge clk) begin
+      if (seu_armed && seu_site == SEU_RELEASE_IDLE && !u_dut.u_periphery.u_event_builder.u_release_tmr.u_copy_c.value_q[TAG_W])
+        `OMR_SEU_FLIP(u_dut.u_periphery.u_event_builder.u_release_tmr, TAG_W)
+      else if (seu_armed && seu_site == SEU_RELEASE_TAG && u_dut.u_periphery.u_event_builder.u_release_tmr.u_copy_c.value_q[TAG_W])
+        `OMR_SEU_FLIP(u_dut.u_periphery.u_event_builder.u_release_tmr, seu_bit)
+    end
+  end
+
+  // READBACK
+  // The model holds SEU_LOGIC at zero, so the expectation is set to the flip
+  // count in the clock after the read is decided, before its readback arrives.
+  task automatic seu_read_logic(int expected, string after);
+    int pushed = env.crossing;
+    int waited = 0;
+    bit found = 0;
+    env.source.push_read(REG_SEU_LOGIC);
+    while (!found && waited < 400 * PHASES) begin
+      @(posedge clk);
+      waited++;
+      foreach (env.model.reads[i])
+        if (env.model.reads[i].addr == REG_SEU_LOGIC && env.model.reads[i].d > pushed) begin
+          env.model.reads[i].value = expected;
+          found = 1;
+          omr_log::note($sformatf("seu: SEU_LOGIC read decided in crossing %0d after %s, expected %0d", env.model.reads[i].d, after, expected));
+        end
+    end
+    omr_log::check(found, $sformatf("seu: SEU_LOGIC read after %s never decided", after));
+  endtask
+
+  task automatic seu_read_others();
+    env.source.push_read(REG_SEU_REGS);
+    env.source.push_read(REG_WATCHDOG_EVENTS);
+    wait_commands();
+  endtask
+
+  // WALK
+  task automatic seu_upset(seu_site_e site, int unit, int position, string name, int limit = 30000, bit on_trigger = 0);
+    int start = clocks;
+    string label = $sformatf("%s bit %0d copy %s", name, position, (seu_round % 3 == 0) ? "a" : (seu_round % 3 == 1) ? "b" : "c");
+    seu_site = site;
+    seu_unit = unit;
+    seu_bit = position;
+    seu_copy = seu_round % 3;
+    seu_on_trigger = on_trigger;
+    seu_taken = 0;
+    seu_armed = 1;
+    while (seu_armed && clocks - start < limit) @(posedge clk);
+    seu_round++;
+    if (seu_armed) begin
+      seu_armed = 0;
+      omr_log::error($sformatf("seu: %s never held live state in %0d clocks", label, limit));
+      seu_results.push_back($sformatf("%s: not reached", label));
+      return;
+    end
+    omr_log::check(seu_taken, $sformatf("seu: %s did not take", label));
+    if (seu_taken) seu_flips++;
+    seu_results.push_back($sformatf("%s: flipped in clock %0d", label, seu_clock));
+    omr_log::note($sformatf("seu: %s flipped in clock %0d (crossing %0d), flip %0d", label, seu_clock, env.crossing, seu_flips));
+    while (clocks - seu_clock < SEU_SETTLE) @(posedge clk);
+    seu_read_logic(seu_flips, label);
+    while (clocks - seu_clock < SEU_GAP) @(posedge clk);
+  endtask
+
+  // Large events in two columns at a time back-pressure the tree and fill
+  // the FIFO of the right-hand column, which random traffic rarely does.
+  function automatic void seu_burst(int left, int right, int n);
+    for (int side = 0; side < 2; side++)
+      for (int region_row = 0; region_row < PIXEL_ROWS / 2; region_row++)
+        for (int region_col = 0; region_col < 4; region_col += 2) begin
+          int row = 2 * region_row + int'(urand(2));
+          int col = 8 * (side ? right : left) + 2 * region_col + int'(urand(2));
+          void'(hit_at(row, col, n, urand_between(2, 9)));
+        end
+  endfunction
+
+  task automatic seu_bursts();
+    int pair = 0;
+    while (seu_walking) begin
+      int n = env.crossing + 10;
+      while (!trigger_at(n) && n < env.crossing + 40) n++;
+      if (n < env.crossing + 40) seu_burst(pair % 4, 7 - pair % 4, n);
+      pair++;
+      wait_crossings(150);
+    end
+  endtask
+
+  task automatic seu_walk();
+    int line_bits[4] = '{4, SEU_HEAD_READ, SEU_HEAD_READ + SEU_HEAD_POINTER_W, SEU_HEAD_READ + 3 * SEU_HEAD_POINTER_W - 1};
+
+    // column heads
+    for (int c = 0; c < CORE_COLS; c++) begin
+      seu_upset(SEU_HEAD_TAP, c, seu_round % (TAG_W + 1), $sformatf("column %0d head broadcast tap", c), 30000, c % 2 == 0);
+      seu_upset(SEU_HEAD_QUEUE, c, seu_round % TAG_W, $sformatf("column %0d head tag queue", c));
+      seu_upset(SEU_HEAD_STATE, c, line_bits[c%4], $sformatf("column %0d head pointers and delay line", c));
+    end
+
+    // end-of-column FIFOs
+    for (int c = 0; c < CORE_COLS; c++) begin
+      seu_upset(SEU_EOC_STATE, c, (2 * c + seu_round) % 15, $sformatf("column %0d FIFO pointers and fill", c));
+      seu_upset(SEU_EOC_WORD, c, (c == 0) ? TAG_W : seu_round % (TAG_W + 1), $sformatf("column %0d FIFO word at the read port", c));
+      seu_upset(SEU_EOC_DEEP, c, seu_round % (TAG_W + 1), $sformatf("column %0d FIFO word behind the read port", c), 60000);
+    end
+
+    // merge nodes
+    for (int node = 0; node < 7; node++) begin
+      seu_upset(SEU_PHASE_HIGH, node, 0, $sformatf("merge node %0d phase while high", node));
+      seu_upset(SEU_PHASE_LOW, node, 0, $sformatf("merge node %0d phase while low", node));
+      seu_upset(SEU_NODE_VALID, node, node % 2, $sformatf("merge node %0d output valid", node));
+      seu_upset(SEU_NODE_MAIN, node, (node + 1) % 4, $sformatf("merge node %0d beat valid and token flags", node));
+    end
+
+    // event builder
+    seu_upset(SEU_RELEASE_IDLE, 0, TAG_W, "builder release pulse while idle");
+    seu_upset(SEU_RELEASE_TAG, 0, seu_round % TAG_W, "builder released tag with the pulse");
+    seu_upset(SEU_RELEASE_TAG, 0, TAG_W, "builder release pulse with the pulse");
+
+    // sites that need back-pressure from the bursts
+    seu_upset(SEU_EOC_FULL, 7, 2 + seu_round % 5, "column 7 FIFO fill while full", 80000);
+    for (int node = 0; node < 7; node++)
+      seu_upset(SEU_NODE_SKID, node, seu_round % 4, $sformatf("merge node %0d skid beat valid and token flags", node), 80000);
+  endtask
+
+  task automatic test_seu();
+    real density;
+    if (!$value$plusargs("density=%f", density)) density = 0.00094;
+    if (CORE_ROWS != 8 || CORE_COLS != 8) $fatal(1, "seu: the upset sites are mapped for 8 x 8 cores only");
+    bench_start();
+    wait_lock();
+    write_reg(REG_STATUS_PERIOD, 700);
+    seu_read_logic(0, "reset");
+    seu_read_others();
+
+    // traffic at the density of the main test, open-ended until the walk ends
+    env.sensor.density = density;
+    env.sensor.random_on = 1;
+    env.trigger_from = env.crossing + 2;
+    env.trigger_limit = 1 << 30;
+    env.random_triggers = 1;
+    seu_walking = 1;
+    fork
+      seu_bursts();
+    join_none
+    wait_crossings(60);
+    seu_walk();
+    seu_walking = 0;
+    env.random_triggers = 0;
+    wait_crossings(4);
+    env.sensor.random_on = 0;
+
+    drain();
+    seu_read_logic(seu_flips, "the walk");
+    seu_read_others();
+    drain();
+    foreach (seu_results[i]) $display("seu site %0d: %s", i, seu_results[i]);
+    $display("seu: %0d flips of %0d sites", seu_flips, seu_results.size());
+    omr_log::check(seu_flips == seu_results.size(), $sformatf("seu: only %0d of %0d sites flipped", seu_flips, seu_results.size()));
+    finish_test(50);
+  endtask
