@@ -2,6 +2,8 @@
 # Merge the coverage of the last make test and check line, branch and cover
 # points. Line and branch figures count RTL files only, cover points count
 # every file. Exclusions and their reasons are in dv/coverage/exclusions.vlt.
+# A figure below its goal fails unless the known-issues list names it as
+# "- Coverage ``kind``:" with its reason.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 results=$root/build/tests/results
@@ -48,6 +50,8 @@ summary() {
     status=1
   elif python3 -c "import sys; sys.exit(0 if $percent >= $goal else 1)"; then
     echo "coverage $kind: ${line##*: } (goal $goal%)"
+  elif grep -q "^- Coverage \`\`$kind\`\`:" "$root/doc/known_issues.rst"; then
+    echo "coverage $kind: ${line##*: } below $goal%: known issue"
   else
     echo "coverage $kind: ${line##*: } below $goal%: FAILED"
     status=1

@@ -9,7 +9,8 @@
 # instance to it. Verilator otherwise schedules each core instance on its own,
 # and its hierarchical build ignores blocks that have parameters.
 # OMR_COVERAGE=1 adds line, branch and cover-point coverage (outside dv/ and
-# the exclusions of dv/coverage/exclusions.vlt) and writes coverage.dat.
+# the exclusions of dv/coverage/exclusions.vlt) and writes coverage.dat. A
+# test folder with a file coverage_off, which holds the reason, builds without.
 set -euo pipefail
 name=$1
 seed=${2:-1}
@@ -27,7 +28,7 @@ vflags=""
 
 common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
-if [ "${OMR_COVERAGE:-0}" = 1 ]; then
+if [ "${OMR_COVERAGE:-0}" = 1 ] && [ ! -f "$dir/coverage_off" ]; then
   common_flags="$common_flags --coverage-line --coverage-user $root/dv/coverage/exclusions.vlt"
   run_flags="+verilator+coverage+file+coverage.dat"
   common_key=$(sha1sum <"$root/dv/coverage/exclusions.vlt" | cut -c1-16)

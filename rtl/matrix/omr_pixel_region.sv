@@ -383,4 +383,16 @@ module omr_pixel_region
   `OMR_ASSERT(a_one_expiry, $onehot0(expire_hit), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_outputs_known, {tagged_o, readable_o, lost_o, match_o}, clk_i, rst_ni)
 
+  // COVER POINTS
+  logic [BUFFER_DEPTH-1:0] expire_counting;
+
+  always_comb begin
+    for (int e = 0; e < BUFFER_DEPTH; e++) begin
+      expire_counting[e] = expire_hit[e] && (entry_q[e].counting != '0);
+    end
+  end
+
+  `OMR_COVER(c_expire_while_counting, expire_counting != '0, clk_i, rst_ni)
+  `OMR_COVER(c_edge_lost, lost_q != '0, clk_i, rst_ni)
+
 endmodule

@@ -491,4 +491,9 @@ module omr_cmd_decoder
               clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_outputs_known, {pulses_q, locked_o, seu_o}, clk_i, rst_ni)
 
+  // COVER POINTS
+  `OMR_COVER(c_trigger_lost, trig_lost_o, clk_i, rst_ni)
+  `OMR_COVER(c_lock_dropped, locked_q && !locked_d, clk_i, rst_ni)
+  `OMR_COVER(c_protocol_error, protocol_o, clk_i, rst_ni)
+
 endmodule

@@ -455,4 +455,10 @@ module omr_event_builder
   `OMR_ASSERT_KNOWN(a_state_known, control_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_evt_ready_known, evt_ready_i, clk_i, rst_ni)
 
+  // COVER POINTS
+  `OMR_COVER(c_truncated, truncated_o, clk_i, rst_ni)
+  `OMR_COVER(c_duplicate, duplicate_o, clk_i, rst_ni)
+  `OMR_COVER(c_watchdog, watchdog_o, clk_i, rst_ni)
+  `OMR_COVER(c_tag_error, take_root && beat_tag_error, clk_i, rst_ni)
+
 endmodule

@@ -441,5 +441,11 @@ module omr_trigger_manager
   `OMR_ASSERT_KNOWN(a_latency_known, latency_i, clk_i, rst_ni)
   `OMR_COVER(c_run_extended, extend, clk_i, rst_ni)
   `OMR_COVER(c_closure_deferred, slot && command_q.close && !close, clk_i, rst_ni)
+  `OMR_COVER(c_four_crossings, trigger_valid_i && trigger_pattern_i == '1, clk_i, rst_ni)
+  `OMR_COVER(c_ecr_no_free_tag, ecr_i && !tag_valid, clk_i, rst_ni)
+  `OMR_COVER(c_bcid_wrap_max_latency,
+             boundary && crossing_q.bcid == '1 && !bcr_i && latency_i == LATENCY_W'(MAX_LATENCY), clk_i,
+             rst_ni)
+  `OMR_COVER(c_empty_event, out_q.empty_event, clk_i, rst_ni)
 
 endmodule
