@@ -218,3 +218,243 @@ Not run
   column.
 - The region occupancy caused by column back-pressure at 1.5 times the rate
   was not measured.
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes every unit with the flow's Yosys script (slang
+front end, ASAP7 RVT cells mapped at the slow corner) and times the netlist
+with OpenSTA at the slow (WC, SS, 0.63 V, 100 C) and fast (BC, FF, 0.77 V,
+25 C) corners. The units are built at the full-size default of 48 x 56 cores,
+buffer depth 8, 32 tags, latency 500 and four lanes. The block FIFO is mapped
+onto four ``fakeregfile_128x64`` macros. Every figure in this section was
+measured by ``make synth``, except the gate-level result, which is from
+``make gate``.
+
+The clock is 3,125 ps with 100 ps of setup uncertainty. Every data port
+gets 40 % of the period as its input or output delay, and no multicycle path
+is declared. The timing is taken before placement, with ideal clocks, no wire
+load and the asynchronous reset pins left out, so the slack shows the logic
+depth of each unit and not what the placed design will meet. The area is the
+sum of the Liberty cell areas before placement.
+
+The matrix level was not synthesized as one unit. Its per-pixel ports carry
+about 1.9 million bits, and reading that level alone takes Yosys over 7 GB,
+which leaves no room for synthesis within the 8 GB of a run. We synthesized
+the column with its 48 cores as black boxes, the edge broadcast spine and the
+hit-OR chain instead. The configuration return stations along the edge are
+not covered.
+
+Cells and area
+~~~~~~~~~~~~~~
+
+The periphery keeps each of its units as a module, so its figures are split
+by unit. The tag pool and the event FIFO are counted in the trigger manager,
+and the record coder and the bit packer in the formatter.
+
+.. list-table:: Cells, flops and area
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um^2)
+   * - core (``omr_core``)
+     - 80,877
+     - 7,754
+     - 10,190
+   * - column without its cores (column head and spine)
+     - 4,964
+     - 1,383
+     - 838
+   * - broadcast spine
+     - 9,679
+     - 536
+     - 863
+   * - hit-OR chain
+     - 130
+     - 28
+     - 20
+   * - periphery
+     - 413,928
+     - 71,413
+     - 59,579
+   * - 56 end-of-column FIFOs
+     - 295,548
+     - 49,168
+     - 41,387
+   * - merge tree
+     - 58,876
+     - 11,340
+     - 8,426
+   * - trigger and tag manager
+     - 25,063
+     - 4,645
+     - 3,532
+   * - register file
+     - 9,942
+     - 2,150
+     - 1,507
+   * - lanes
+     - 7,821
+     - 1,326
+     - 1,132
+   * - formatter
+     - 6,232
+     - 876
+     - 841
+   * - loss sum
+     - 4,180
+     - 780
+     - 741
+   * - event builder
+     - 2,896
+     - 585
+     - 450
+   * - command decoder
+     - 1,504
+     - 211
+     - 204
+   * - block FIFO, with its four macros
+     - 938
+     - 174
+     - 1,232
+   * - ADC sequencer
+     - 777
+     - 119
+     - 103
+   * - calibration sequencer
+     - 101
+     - 20
+     - 15
+   * - reset pipe, chip ID synchronizer and SEU gather
+     - 50
+     - 19
+     - 10
+
+The core takes 10,190 um^2 of cells against its 400 x 400 um footprint
+(160,000 um^2), which is 6.4 %. The full-chip digital area is 27.50 mm^2:
+27.39 mm^2 for the 2,688 cores, 0.060 mm^2 for the periphery and 0.048 mm^2
+for the matrix level (56 columns without cores, the spine and the hit-OR
+chain).
+
+Timing
+~~~~~~
+
+.. list-table:: Worst slack in ps
+   :header-rows: 1
+
+   * - Unit
+     - Setup, WC
+     - Setup, BC
+     - Hold, BC
+   * - core
+     - 402
+     - 466
+     - 1
+   * - column without its cores
+     - 1,658
+     - 1,723
+     - 1
+   * - broadcast spine
+     - 1,397
+     - 1,610
+     - 1
+   * - hit-OR chain
+     - 1,587
+     - 1,691
+     - 17
+   * - periphery
+     - 1,251
+     - 1,527
+     - -19
+   * - 56 end-of-column FIFOs
+     - 1,414
+     - 1,604
+     - 25
+   * - merge tree
+     - 2,194
+     - 2,628
+     - 11
+   * - trigger and tag manager
+     - 2,076
+     - 2,570
+     - 27
+   * - register file
+     - 1,587
+     - 1,684
+     - 1
+   * - lanes
+     - 2,305
+     - 2,684
+     - 16
+   * - formatter
+     - 2,204
+     - 2,637
+     - 17
+   * - loss sum
+     - 1,251
+     - 1,527
+     - 11
+   * - event builder
+     - 1,981
+     - 2,527
+     - 26
+   * - command decoder
+     - 1,714
+     - 1,747
+     - 14
+   * - block FIFO
+     - 2,469
+     - 2,740
+     - -19
+   * - ADC sequencer
+     - 1,477
+     - 1,635
+     - 21
+   * - calibration sequencer
+     - 2,630
+     - 2,837
+     - 18
+   * - reset pipe, chip ID synchronizer and SEU gather
+     - 1,740
+     - 1,759
+     - 1
+
+A unit's slack is that of the worst path ending in it. No path fails setup at
+WC, so no RTL was changed for timing. The worst paths of the core, the
+periphery and the loss sum start at input ports and are set by the two port
+delays. Between registers the worst slack at WC is 1,781 ps in the core (the
+readout's token state to a region entry) and 1,981 ps in the periphery (in
+the event builder).
+
+The one hold failure is at the write data of the block FIFO macros. The
+formatter's output register drives them directly, and the macro's Liberty
+model asks for 50 ps of hold. This is left to hold repair after clock tree
+synthesis. The other hold figures are those of input ports, whose minimum
+delay is only 30 ps.
+
+Triplication
+~~~~~~~~~~~~
+
+Every triplicated register kept its three copies through synthesis. The
+netlists hold 1,227 groups in the periphery, 34 in the column and one in the
+core (the readout's token state).
+
+Gate level
+~~~~~~~~~~
+
+``make gate`` runs the synthesized periphery in Icarus with the platform's
+cell models, starting from X. It holds reset for 16 clocks and then checks
+that every output is known on each of the next 400 clocks, which passes. The
+periphery was not run through a directed test at gate level, and no upset was
+injected into a netlist.
+
+Layout
+~~~~~~
+
+The periphery is about 414,000 cells, 71 % of them in the end-of-column
+FIFOs, plus four register-file macros. A 64 x 64 matrix holds 64 cores, or
+about 5.2 million cells and 0.50 million flops, and the full matrix about
+217 million cells, so the core is best hardened once and placed as a macro
+rather than flattened into the matrix.

@@ -7,6 +7,7 @@ module tb_perf_link;
   import omr_perf_pkg::*;
   import fmt_tb_pkg::*;
   import lane_rx_pkg::*;
+  import omr_perf_link_pkg::*;
 
   parameter int unsigned CORE_ROWS = 48;
   parameter int unsigned CORE_COLS = 56;
@@ -69,22 +70,6 @@ module tb_perf_link;
   class perf_event extends fmt_event;
     int arrival;  // crossing in which the trigger frame ended
     int crossing;  // triggered crossing
-  endclass
-
-  // Events left without a tag are never broadcast, and whether they were
-  // coalesced is only known from their header.
-  class perf_checker extends fmt_checker;
-    int unsigned empty_seen;
-    int unsigned coalesced_seen;
-
-    function void put_header(logic [63:0] payload);
-      if (expected.size() != 0 && expected[0].header.empty) begin
-        expected[0].header.coalesced = payload[12];
-        empty_seen++;
-        coalesced_seen += payload[12];
-      end
-      super.put_header(payload);
-    endfunction
   endclass
 
   // RUN SETTINGS
@@ -339,11 +324,12 @@ module tb_perf_link;
     link.merge();
     scoreboard = new();
     scoreboard.chip_id = CHIP_ID;
+    scoreboard.empty_known = 1'b1;
     foreach (all_events[index]) scoreboard.expected.push_back(all_events[index]);
     foreach (link.merged[index]) begin
       block_t block;
       block = link.merged[index];
-      scoreboard.put_block(block);
+      scoreboard.take_block(block);
       if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size()) begin
         int trailer_slot;
         int sent_crossing;
@@ -351,12 +337,12 @@ module tb_perf_link;
         sent_crossing = 1 + (66 * trailer_slot + 65) / 32;
         latency_ns.push_back(
             longint'(real'(sent_crossing - all_events[trailers].arrival) * CROSSING_NS));
-        truncated += block.payload[24];
         last_slot = trailer_slot;
         trailers++;
       end
     end
     scoreboard.finish();
+    truncated = scoreboard.flag_counts[0];
 
     // LOAD BETWEEN THE FIRST TRIGGER AND THE LAST TRAILER
     first_slot = (all_events[0].arrival * 32 + 65) / 66;
@@ -370,7 +356,7 @@ module tb_perf_link;
              rate_milli, triggers_sent, trailers, last_arrival - all_events[0].arrival + 1,
              column_delay);
     $display("perf records %0d empty %0d coalesced %0d truncated %0d stalled_clocks %0d",
-             records_made, scoreboard.empty_seen, scoreboard.coalesced_seen, truncated,
+             records_made, scoreboard.untagged_events, scoreboard.coalesced_events, truncated,
              stalled_clocks);
     $display("perf payload %.4f of four-lane capacity (%0d blocks in %0d slots)", fraction, busy,
              capacity / LANES);

@@ -61,13 +61,22 @@ module tb_perf_region;
   longint mismatched = 0;
   longint checks = 0;
   localparam int unsigned HISTORY = 4;  // crossings of leading edges kept per region
+  localparam int unsigned LAGS = 32;  // longer than any pulse, so arrivals further apart are independent
   int     edge_crossing[REGIONS] [HISTORY];
   int     edge_count   [REGIONS] [HISTORY];
-  string  open_group   [REGIONS];
-  int     open_start   [REGIONS];
-  int     groups       [string];
   longint members      [byte];
   longint lost_members [byte];
+  longint lag_pairs    [1:LAGS];  // held entries of one region this many crossings apart
+  int     recent_held  [REGIONS][$];
+
+  // BUFFER RULE
+  // The rule of the specification, applied to the entries of the cluster
+  // source, so that every RTL loss can be matched to a rule loss.
+  int     rule_release [REGIONS][$];
+  int     rule_opened  [REGIONS];
+  int     rule_lost_at [REGIONS] [HISTORY];
+  longint rule_lost = 0;
+  longint both_lost = 0;
 
   function automatic int region_of(int pixel);
     int row = pixel / COLS;
@@ -81,12 +90,40 @@ module tb_perf_region;
     return 2 * (row % 2) + (col % 2);
   endfunction
 
-  function automatic void close_group(int region);
-    if (open_group[region].len() != 0 && open_start[region] >= int'(warmup)) begin
-      if (groups.exists(open_group[region])) groups[open_group[region]]++;
-      else groups[open_group[region]] = 1;
+  // An emptied follower leaves once its own pulses and the large hit before
+  // it are known, which is the crossing after the longest of them ends.
+  function automatic void rule_step(int n, int region, byte kind);
+    int held = 0;
+    int longest = 1;
+    region_edges_t current = book.get(n, region);
+    foreach (rule_release[region][index]) begin
+      if (rule_release[region][index] > n) begin
+        rule_release[region][held] = rule_release[region][index];
+        held++;
+      end
     end
-    open_group[region] = "";
+    while (rule_release[region].size() > held) void'(rule_release[region].pop_back());
+    if (held >= int'(BUFFER_DEPTH)) begin
+      rule_lost_at[region][n%HISTORY] = n;
+      if (n >= int'(warmup)) rule_lost++;
+      return;
+    end
+    for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+      if (current.edges[pixel] && int'(current.tot[pixel]) > longest) longest = current.tot[pixel];
+    end
+    rule_release[region].push_back((kind == "S" && rule_opened[region] == n - 1) ?
+        n + 1 + longest : n + int'(HOLD));
+    rule_opened[region] = n;
+  endfunction
+
+  function automatic void count_lags(int n, int region);
+    while (recent_held[region].size() != 0 && recent_held[region][0] < n - int'(LAGS)) begin
+      void'(recent_held[region].pop_front());
+    end
+    if (n >= int'(warmup)) begin
+      foreach (recent_held[region][index]) lag_pairs[n-recent_held[region][index]]++;
+    end
+    recent_held[region].push_back(n);
   endfunction
 
   // CROSSING STEP
@@ -109,11 +146,8 @@ module tb_perf_region;
       int  region = touched[index];
       byte kind = book.member(n, region);
       int  count = $countones(book.get(n, region).edges);
-      if (kind == "L") begin
-        close_group(region);
-        open_start[region] = n;
-      end
-      open_group[region] = {open_group[region], string'(kind)};
+      rule_step(n, region, kind);
+      if (kind != "S") count_lags(n, region);
       edge_crossing[region][n%HISTORY] = n;
       edge_count[region][n%HISTORY] = count;
       if (n >= int'(warmup)) begin
@@ -162,6 +196,7 @@ module tb_perf_region;
           if (n >= int'(warmup)) begin
             lost_members[book.member(n, region)]++;
             lost_entries++;
+            if (rule_lost_at[region][n%HISTORY] == n) both_lost++;
             lost_hits += lost[region];
             checks++;
             if (int'(lost[region]) != count) begin
@@ -197,23 +232,28 @@ module tb_perf_region;
     bcast.tw_threshold = TOT_W'(TW_THRESHOLD);
     discriminator = '0;
     foreach (edge_crossing[region, index]) edge_crossing[region][index] = -1;
+    foreach (rule_lost_at[region, index]) rule_lost_at[region][index] = -1;
+    foreach (rule_opened[region]) rule_opened[region] = -10;
+    foreach (lag_pairs[lag]) lag_pairs[lag] = 0;
     // A falling edge applies the asynchronous reset before the first clock.
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait (cycle == longint'(crossings + warmup) * PHASES);
     repeat (4 * PHASES) @(posedge clk);
-    for (int region = 0; region < REGIONS; region++) close_group(region);
 
     $display("perf region depth %0d regions %0d crossings %0d rate_milli %0d hold %0d",
              BUFFER_DEPTH, REGIONS, crossings, rate_milli, HOLD);
-    foreach (groups[kind]) $display("perf arrivals %s %0d", kind, groups[kind]);
     foreach (members[kind]) begin
       $display("perf members %s entries %0d lost %0d", string'(kind), members[kind],
                lost_members.exists(kind) ? lost_members[kind] : 0);
     end
     $display("perf entries %0d lost_entries %0d hits %0d lost_hits %0d busy_drops %0d", entries,
              lost_entries, hits, lost_hits, field.busy_drops);
+    $write("perf lags");
+    foreach (lag_pairs[lag]) $write(" %0d", lag_pairs[lag]);
+    $write("\n");
+    $display("perf rule lost %0d matched %0d", rule_lost, both_lost);
     $display("perf overflow entries %.5f hits %.5f", real'(lost_entries) / real'(entries),
              real'(lost_hits) / real'(hits));
     if (entries == 0 || checks == 0 && rate_milli >= 2000) $display("FAIL nothing measured");

@@ -1,0 +1,419 @@
+// Hits of triggered crossings read out of the RTL chip under random triggers at the design point.
+`timescale 1ns / 1ps
+
+module tb_perf_top;
+  import omr_pkg::*;
+  import omr_symbols_pkg::*;
+  import omr_perf_pkg::*;
+  import fmt_tb_pkg::*;
+  import lane_rx_pkg::*;
+  import omr_perf_link_pkg::*;
+
+  parameter int unsigned CORE_ROWS = 8;
+  parameter int unsigned CORE_COLS = 8;
+  parameter int unsigned BUFFER_DEPTH = 8;
+  parameter int unsigned NUM_TAGS = 32;
+
+  localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
+  localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
+  localparam int unsigned REGIONS_PER_COLUMN = CORE_ROWS * REGIONS_PER_CORE;
+  localparam logic [CHIP_ID_W-1:0] CHIP_ID = 3'd5;
+  localparam int unsigned SYNC_FRAMES = 16;
+  localparam int unsigned FIRST_TRIGGERED = 1200;  // crossing, once the buffers are in equilibrium
+  localparam int unsigned DRAIN_CROSSINGS = 1000;
+  localparam int unsigned MARKER_PERIOD = 1024;  // LINK register reset value
+  localparam int unsigned MAX_COLUMN_RECORDS = 64;  // histogram range of records per column
+  localparam real CROSSING_NS = 25.0;
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // DESIGN UNDER TEST
+  logic [3:0] cmd_nibble;
+  logic [PIXEL_ROWS-1:0][PIXEL_COLS-1:0] discriminator;
+  logic bx_clk;
+  logic [LANES-1:0][LANE_WORD_W-1:0] lane_word;
+
+  omr_top #(
+      .CORE_ROWS   (CORE_ROWS),
+      .CORE_COLS   (CORE_COLS),
+      .BUFFER_DEPTH(BUFFER_DEPTH),
+      .NUM_TAGS    (NUM_TAGS),
+      .MAX_LATENCY (LATENCY)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .chip_id_i       (CHIP_ID),
+      .cmd_nibble_i    (cmd_nibble),
+      .discriminator_i (discriminator),
+      .bx_clk_o        (bx_clk),
+      .lane_word_o     (lane_word),
+      .pixel_analog_o  (),
+      .cal_inject_o    (),
+      .cal_fine_delay_o(),
+      .hit_or_o        (),
+      .adc_select_o    (),
+      .adc_start_o     (),
+      .adc_valid_i     (1'b0),
+      .adc_data_i      ('0)
+  );
+
+  // EVENTS
+  class top_event extends fmt_event;
+    int arrival;  // crossing in which the trigger frame ended
+    int crossing;  // triggered crossing
+    int hits;
+    pixel_mask_t masks[int];  // by region key
+    logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tots[int];
+  endclass
+
+  // Every hit the sensor model puts in a triggered crossing is looked up in
+  // the decoded records of its event.
+  class top_checker extends perf_checker;
+    longint hits;
+    longint found;
+    longint lost_tagged;
+    longint lost_untagged;
+    longint extra;
+    longint wrong_tot;
+
+    virtual function void close_event(logic [63:0] payload);
+      evt_trailer_t trailer;
+      top_event item;
+      int position = 0;
+      int total = data_blocks.size() * BLOCK_W;
+      int previous_key = -1;
+      logic [COL_W-1:0] column = '0;
+      logic [ROW_W-1:0] row = '0;
+      logic [REGION_W-1:0] region = '0;
+      trailer = payload[36-:$bits(evt_trailer_t)];
+      check(in_event, "trailer outside an event");
+      if (!in_event) return;
+      in_event = 0;
+      void'($cast(item, current));
+      check(payload[55:53] == chip_id && payload[52:37] == current.header.l1id, $sformatf(
+            "trailer of L1ID %04h does not match its header", current.header.l1id));
+
+      // RECORDS
+      for (int index = 0; index < int'(trailer.count); index++) begin
+        logic [PIXELS_PER_REGION-1:0] hit_map;
+        logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot;
+        int key;
+        if (take(position, 1, total) == 0) begin
+          region = region + REGION_W'(take(position, 4, total));
+        end else if (take(position, 1, total) == 0) begin
+          row = row + ROW_W'(take(position, 6, total));
+          region = REGION_W'(take(position, 4, total));
+        end else begin
+          column = column + COL_W'(take(position, 6, total));
+          row = ROW_W'(take(position, 6, total));
+          region = REGION_W'(take(position, 4, total));
+        end
+        hit_map = PIXELS_PER_REGION'(take(position, 4, total));
+        tot = '0;
+        for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+          if (hit_map[pixel]) tot[pixel] = TOT_W'(take(position, 4, total));
+        end
+        key = (int'(column) * REGIONS_PER_COLUMN + int'(row) * REGIONS_PER_CORE) + int'(region);
+        check(position <= total, $sformatf("L1ID %04h record %0d runs past its data blocks",
+                                           current.header.l1id, index));
+        check(key > previous_key, $sformatf("L1ID %04h record %0d out of order",
+                                            current.header.l1id, index));
+        previous_key = key;
+        for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+          if (!hit_map[pixel]) continue;
+          if (item.masks.exists(key) && item.masks[key][pixel]) begin
+            found++;
+            item.masks[key][pixel] = 1'b0;
+            if (tot[pixel] != item.tots[key][pixel]) wrong_tot++;
+          end else begin
+            extra++;
+          end
+        end
+      end
+      check(total >= position && total - position < BLOCK_W, $sformatf(
+            "L1ID %04h has %0d data blocks for %0d bits", current.header.l1id, data_blocks.size(),
+            position));
+
+      // HITS NOT READ
+      hits += item.hits;
+      foreach (item.masks[key]) begin
+        if (current.header.empty) lost_untagged += $countones(item.masks[key]);
+        else lost_tagged += $countones(item.masks[key]);
+      end
+      events_done++;
+    endfunction
+  endclass
+
+  // RUN SETTINGS
+  int unsigned triggers_wanted = 20_000;
+  int unsigned rate_milli = 1000;
+
+  // SENSOR
+  pixel_field field;
+  edge_book book;
+
+  function automatic int region_key(int row, int col);
+    return ((col / CORE_SIZE) * CORE_ROWS + row / CORE_SIZE) * REGIONS_PER_CORE +
+        4 * ((row % CORE_SIZE) / 2) + (col % CORE_SIZE) / 2;
+  endfunction
+
+  function automatic void sensor_step(int n);
+    pulse_t edges[$];
+    int ends[$];
+    field.step(n, edges, ends);
+    foreach (ends[index]) discriminator[ends[index]/PIXEL_COLS][ends[index]%PIXEL_COLS] = 1'b0;
+    foreach (edges[index]) begin
+      int row = edges[index].pixel / PIXEL_COLS;
+      int col = edges[index].pixel % PIXEL_COLS;
+      discriminator[row][col] = 1'b1;
+      book.add(n, region_key(row, col), 2 * (row % 2) + (col % 2), edges[index].length);
+    end
+    book.forget_before(n - int'(HOLD) - 8);
+  endfunction
+
+  // Pixels of crossing n after time-walk association, from the sensor model.
+  function automatic void expect_hits(top_event item, int n);
+    if (!book.crossings.exists(n)) return;
+    foreach (book.crossings[n][region]) begin
+      pixel_mask_t mask = book.expected(n, region);
+      region_edges_t current = book.get(n, region);
+      region_edges_t later = book.get(n + 1, region);
+      logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot = '0;
+      if (mask == 0) continue;
+      for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+        if (mask[pixel]) tot[pixel] = current.edges[pixel] ? current.tot[pixel] : later.tot[pixel];
+      end
+      item.masks[region] = mask;
+      item.tots[region] = tot;
+      item.hits += $countones(mask);
+    end
+  endfunction
+
+  // COMMAND SOURCE
+  top_event all_events[$];
+  int nibble_index = 0;
+  logic [15:0] frame_now = '0;
+  int unsigned triggers_sent = 0;
+  int unsigned last_arrival = 0;
+
+  function automatic logic [15:0] next_frame(int ending);
+    logic [PATTERN_W-1:0] pattern = '0;
+    logic [TRIG_TAG_W-1:0] trigger_tag;
+    if (ending - int'(LATENCY) >= int'(FIRST_TRIGGERED) && triggers_sent < triggers_wanted) begin
+      for (int position = 0; position < 4; position++) begin
+        if ($urandom_range(TRIGGER_ODDS - 1) == 0 && triggers_sent < triggers_wanted) begin
+          pattern[3-position] = 1'b1;
+          triggers_sent++;
+        end
+      end
+    end
+    if (pattern == 0) return {SYM_IDLE, SYM_IDLE_DATA};
+    trigger_tag = TRIG_TAG_W'($urandom);
+    for (int position = 0; position < 4; position++) begin
+      if (pattern[3-position]) begin
+        top_event item = new();
+        item.header = '0;
+        item.header.l1id = L1ID_W'(all_events.size());
+        item.header.bcid = BCID_W'(ending - int'(LATENCY) + position);
+        item.header.trigger_tag = trigger_tag;
+        item.header.position = POS_W'(position);
+        item.trailer = '0;
+        item.arrival = ending;
+        item.crossing = ending - int'(LATENCY) + position;
+        expect_hits(item, item.crossing);
+        all_events.push_back(item);
+      end
+    end
+    last_arrival = ending;
+    return {TYPE_SYMBOL[pattern-1], DATA_SYMBOL[trigger_tag]};
+  endfunction
+
+  // CROSSINGS
+  int crossing = -1;
+  int phase = 0;
+  logic bx_clk_before = 1'b0;
+  link_rx link;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cmd_nibble <= '0;
+    end else begin
+      if (bx_clk && !bx_clk_before) begin
+        crossing++;
+        phase = 0;
+      end else begin
+        phase++;
+      end
+      bx_clk_before = bx_clk;
+      if (crossing >= 0 && phase == 0) sensor_step(crossing);
+      if (crossing >= 0 && phase == 1) begin
+        if (nibble_index == 0) begin
+          frame_now = (crossing < int'(SYNC_FRAMES * 4)) ? {SYM_SYNC, SYM_SYNC_DATA} : next_frame(crossing + 3);
+        end
+        cmd_nibble <= frame_now[15-4*nibble_index-:4];
+        nibble_index = (nibble_index + 1) % 4;
+      end
+      if (crossing >= 1 && phase == 4) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int bit_index = LANE_WORD_W - 1; bit_index >= 0; bit_index--) begin
+            link.lanes[lane].put_bit(lane_word[lane][bit_index]);
+          end
+        end
+      end
+    end
+  end
+
+  // COLUMN TIMING
+  // Observed at the column interface only to calibrate the matrix model of
+  // tb_perf_link. Every figure of the run comes from the decoded events.
+  longint broadcast_at[MAX_TAGS];
+  int column_records[MAX_TAGS][CORE_COLS];
+  longint first_at[MAX_TAGS][CORE_COLS];
+  longint token_count[MAX_COLUMN_RECORDS+1];
+  longint token_sum[MAX_COLUMN_RECORDS+1];
+  longint token_max[MAX_COLUMN_RECORDS+1];
+  longint first_sum[MAX_COLUMN_RECORDS+1];
+  longint column_stalls = 0;
+  logic trig_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (u_dut.bcast.trig_valid && !trig_before) begin
+        broadcast_at[u_dut.bcast.trig_tag] = cycle;
+        for (int column = 0; column < CORE_COLS; column++) begin
+          column_records[u_dut.bcast.trig_tag][column] = 0;
+        end
+      end
+      trig_before <= u_dut.bcast.trig_valid;
+      for (int column = 0; column < CORE_COLS; column++) begin
+        if (u_dut.col_valid[column] && !u_dut.col_ready[column]) column_stalls++;
+        if (u_dut.col_valid[column] && u_dut.col_ready[column]) begin
+          col_word_t word;
+          int records;
+          longint delay;
+          word = u_dut.col_word[column];
+          records = column_records[word.tag][column];
+          delay = cycle - broadcast_at[word.tag];
+          if (!word.token) begin
+            if (records == 0) first_at[word.tag][column] = delay;
+            column_records[word.tag][column]++;
+          end else begin
+            if (records > int'(MAX_COLUMN_RECORDS)) records = MAX_COLUMN_RECORDS;
+            token_count[records]++;
+            token_sum[records] += delay;
+            if (delay > token_max[records]) token_max[records] = delay;
+            if (records != 0) first_sum[records] += first_at[word.tag][column];
+          end
+        end
+      end
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cycle > longint'(FIRST_TRIGGERED + LATENCY + triggers_wanted * TRIGGER_ODDS * 2 + 20_000) *
+        PHASES)
+      $fatal(1, "watchdog expired");
+  end
+
+  // RESULTS
+  initial begin
+    top_checker scoreboard;
+    longint latency_ns[$];
+    int trailers = 0;
+    longint busy = 0;
+    longint capacity = 0;
+    int first_slot;
+    int last_slot = 0;
+    real fraction;
+    real inefficiency;
+    longint lost;
+
+    void'($value$plusargs("triggers=%d", triggers_wanted));
+    void'($value$plusargs("rate_milli=%d", rate_milli));
+    field = new(PIXEL_ROWS, PIXEL_COLS, real'(rate_milli) / 1000.0);
+    book = new();
+    link = new(MARKER_PERIOD);
+    for (int lane = 0; lane < LANES; lane++) link.lanes[lane] = new($sformatf("lane %0d", lane), 1);
+    cmd_nibble = '0;
+    discriminator = '0;
+    // A falling edge applies the asynchronous reset before the first clock.
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (triggers_sent == triggers_wanted);
+    wait (crossing == int'(last_arrival + DRAIN_CROSSINGS));
+
+    // DECODE THE LINK
+    link.merge();
+    scoreboard = new();
+    scoreboard.chip_id = CHIP_ID;
+    foreach (all_events[index]) scoreboard.expected.push_back(all_events[index]);
+    foreach (link.merged[index]) begin
+      block_t block;
+      block = link.merged[index];
+      scoreboard.take_block(block);
+      if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size()) begin
+        int trailer_slot;
+        int sent_crossing;
+        trailer_slot  = int'(link.slot_of_merged[index]);
+        sent_crossing = 1 + (66 * trailer_slot + 65) / 32;
+        latency_ns.push_back(
+            longint'(real'(sent_crossing - all_events[trailers].arrival) * CROSSING_NS));
+        last_slot = trailer_slot;
+        trailers++;
+      end
+    end
+    scoreboard.finish();
+
+    // LOAD BETWEEN THE FIRST TRIGGER AND THE LAST TRAILER
+    first_slot = (all_events[0].arrival * 32 + 65) / 66;
+    for (int slot = first_slot; slot <= last_slot && slot < link.slot_active.size(); slot++) begin
+      capacity += LANES;
+      if (!link.slot_marker[slot]) busy += link.slot_active[slot] - link.slot_idle[slot];
+    end
+    fraction = (capacity == 0) ? 0.0 : real'(busy) / real'(capacity);
+    lost = scoreboard.lost_tagged + scoreboard.lost_untagged;
+    inefficiency = (scoreboard.hits == 0) ? 1.0 : real'(lost) / real'(scoreboard.hits);
+
+    $display("perf top rows %0d cols %0d rate_milli %0d triggers %0d events %0d crossings %0d clocks %0d",
+             CORE_ROWS, CORE_COLS, rate_milli, triggers_sent, trailers,
+             last_arrival - all_events[0].arrival + 1, cycle);
+    $display("perf hits %0d found %0d lost %0d lost_tagged %0d lost_untagged %0d extra %0d wrong_tot %0d",
+             scoreboard.hits, scoreboard.found, lost, scoreboard.lost_tagged,
+             scoreboard.lost_untagged, scoreboard.extra, scoreboard.wrong_tot);
+    $display("perf inefficiency %.7f", inefficiency);
+    $display("perf flags untagged %0d coalesced %0d truncated %0d duplicate %0d timeout %0d stale %0d tag_error %0d",
+             scoreboard.untagged_events, scoreboard.coalesced_events, scoreboard.flag_counts[0],
+             scoreboard.flag_counts[1], scoreboard.flag_counts[2], scoreboard.flag_counts[3],
+             scoreboard.flag_counts[4]);
+    $display("perf payload %.4f of four-lane capacity (%0d blocks in %0d slots)", fraction, busy,
+             capacity / LANES);
+    $display("perf latency_ns p50 %.0f p999 %.0f max %.0f", percentile(latency_ns, 0.5),
+             percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
+    $display("perf column_stalls %0d", column_stalls);
+    for (int records = 0; records <= int'(MAX_COLUMN_RECORDS); records++) begin
+      if (token_count[records] == 0) continue;
+      $display("perf column_token records %0d tokens %0d mean %.2f max %0d first_mean %.2f",
+               records, token_count[records],
+               real'(token_sum[records]) / real'(token_count[records]), token_max[records],
+               real'(first_sum[records]) / real'(token_count[records]));
+    end
+    link.check(link.errors == 0 && trailers == all_events.size(), $sformatf(
+               "%0d trailers for %0d events", trailers, all_events.size()));
+    scoreboard.report();
+    if (scoreboard.hits == 0 || trailers == 0) $display("FAIL nothing checked");
+    else if (scoreboard.errors == 0 && link.errors == 0 && link.lanes[0].errors == 0 &&
+             link.lanes[1].errors == 0 && link.lanes[2].errors == 0 &&
+             link.lanes[3].errors == 0 && scoreboard.extra == 0 && scoreboard.wrong_tot == 0)
+      $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
