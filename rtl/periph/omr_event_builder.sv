@@ -439,7 +439,7 @@ module omr_event_builder
 
   `OMR_ASSERT(a_desc_stable, desc_waits |=> desc_valid_i && $stable(desc_i), clk_i, rst_ni)
   `OMR_ASSERT(a_desc_single, !desc_valid_i || desc_i.empty || desc_i.run_count == 1, clk_i, rst_ni)
-  `OMR_ASSERT(a_desc_tag, !desc_valid_i || desc_i.empty || desc_i.tag < TAG_W'(NUM_TAGS), clk_i,
+  `OMR_ASSERT(a_desc_tag, !desc_valid_i || desc_i.empty || 32'(desc_i.tag) < NUM_TAGS, clk_i,
               rst_ni)
   `OMR_ASSERT(a_root_held, root_waits |=> root_valid_i && $stable(root_i.valid), clk_i, rst_ni)
   `OMR_ASSERT(a_root_stable, root_waits |=> $stable(root_i.word[0]), clk_i, rst_ni)
@@ -451,7 +451,7 @@ module omr_event_builder
   `OMR_ASSERT(a_limit_kept, !emitted || event_limit_i == '0 || count_sum <= {1'b0, event_limit_i},
               clk_i, rst_ni)
   `OMR_ASSERT(a_count_no_carry, !take_root || !count_sum[COUNT_W], clk_i, rst_ni)
-  `OMR_ASSERT(a_release_tag, !release_valid_o || release_tag_o < TAG_W'(NUM_TAGS), clk_i, rst_ni)
+  `OMR_ASSERT(a_release_tag, !release_valid_o || 32'(release_tag_o) < NUM_TAGS, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_state_known, control_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_evt_ready_known, evt_ready_i, clk_i, rst_ni)
 
