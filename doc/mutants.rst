@@ -249,13 +249,13 @@ M31 and M32. The last run of the 30 rows through
    * - M16
      - merge_tree
      - control
-     - ``omr_eoc_fifo.sv:104``
+     - ``omr_eoc_fifo.sv:158``
      - invert_if
      - ``if (push) begin``
 
        ``if (!(push)) begin``
      - merge_tree
-     - killed (check, now line 108)
+     - killed (check)
    * - M17
      - event_builder
      - control

@@ -222,38 +222,31 @@ def sites(code, operator):
     return edits
 
 
+def scan_level(tokens, first, stops):
+    """First token from `first` on that closes the level or is one of `stops` on it."""
+    depth = 0
+    for i in range(first, len(tokens)):
+        text = tokens[i][1]
+        if text in "([{":
+            depth += 1
+        elif text in ")]}":
+            if depth == 0:
+                return i, True
+            depth -= 1
+        elif text in stops and depth == 0:
+            return i, False
+    return None, False
+
+
 def ternary_swap_edits(code, tokens):
     marks = [i for i, t in enumerate(tokens) if t[1] == "?"]
     if len(marks) != 1:
         return []
     start = marks[0]
-    depth, colon = 0, None
-    for i in range(start + 1, len(tokens)):
-        text = tokens[i][1]
-        if text in "([{":
-            depth += 1
-        elif text in ")]}":
-            if depth == 0:
-                return []
-            depth -= 1
-        elif text == ":" and depth == 0:
-            colon = i
-            break
-    if colon is None:
+    colon, closed = scan_level(tokens, start + 1, (":",))
+    if colon is None or closed:
         return []
-    depth, end = 0, None
-    for i in range(colon + 1, len(tokens)):
-        text = tokens[i][1]
-        if text in "([{":
-            depth += 1
-        elif text in ")]}":
-            if depth == 0:
-                end = i
-                break
-            depth -= 1
-        elif text in (";", ",", "?") and depth == 0:
-            end = i
-            break
+    end, _ = scan_level(tokens, colon + 1, (";", ",", "?"))
     if end is None or tokens[end][1] == "?":
         return []
     true_arm = code[tokens[start][3]:tokens[colon][2]].strip()

@@ -79,6 +79,19 @@ task automatic start_bench();
   tick(5);
 endtask
 
+// The model counts what the monitor input carries in this clock.
+function automatic void count_monitor();
+  model.count(C_CMD_INVALID, monitor.cmd_invalid);
+  model.count(C_CMD_PROTOCOL, monitor.cmd_protocol);
+  model.count(C_TRIG_LOST, monitor.trig_lost);
+  model.count(C_EMPTY_EVENTS, monitor.empty_event);
+  model.count(C_TRUNCATED, monitor.truncated);
+  model.count(C_DUPLICATES, monitor.duplicate);
+  model.count(C_WATCHDOG_EVENTS, monitor.watchdog);
+  model.count(C_SEU_LOGIC, $countones(monitor.seu));
+  model.loss = (model.loss + monitor.lost_hits) & 64'hFFFF_FFFF;
+endfunction
+
 // READBACK SCOREBOARD
 localparam int unsigned READ_LATENCY_MAX = 8;  // clocks from read pulse to readback
 

@@ -240,15 +240,7 @@ module tb_global_regs
     monitor.bcid = BCID_W'($urandom);
     foreach (adc_result[channel]) adc_result[channel] = ADC_W'($urandom);
 
-    model.count(C_CMD_INVALID, monitor.cmd_invalid);
-    model.count(C_CMD_PROTOCOL, monitor.cmd_protocol);
-    model.count(C_TRIG_LOST, monitor.trig_lost);
-    model.count(C_EMPTY_EVENTS, monitor.empty_event);
-    model.count(C_TRUNCATED, monitor.truncated);
-    model.count(C_DUPLICATES, monitor.duplicate);
-    model.count(C_WATCHDOG_EVENTS, monitor.watchdog);
-    model.count(C_SEU_LOGIC, $countones(monitor.seu));
-    model.loss = (model.loss + monitor.lost_hits) & 64'hFFFF_FFFF;
+    count_monitor();
   endtask
 
   task automatic settle_monitor();

@@ -283,15 +283,7 @@ module tb_global_regs_seu;
       monitor.watchdog     = ($urandom_range(0, 3) == 0);
       monitor.seu          = SEU_SOURCES'($urandom);
       monitor.lost_hits    = LOSS_SUM_W'($urandom);
-      model.count(C_CMD_INVALID, monitor.cmd_invalid);
-      model.count(C_CMD_PROTOCOL, monitor.cmd_protocol);
-      model.count(C_TRIG_LOST, monitor.trig_lost);
-      model.count(C_EMPTY_EVENTS, monitor.empty_event);
-      model.count(C_TRUNCATED, monitor.truncated);
-      model.count(C_DUPLICATES, monitor.duplicate);
-      model.count(C_WATCHDOG_EVENTS, monitor.watchdog);
-      model.count(C_SEU_LOGIC, $countones(monitor.seu));
-      model.loss = (model.loss + monitor.lost_hits) & 64'hFFFF_FFFF;
+      count_monitor();
       if ($urandom_range(0, 9) == 0) begin
         int ids[$];
         ids = '{(step % 2 == 0) ? LOSS_HOOK : COUNTER_HOOK + $urandom_range(0, COUNTERS - 1)};
