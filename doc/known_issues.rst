@@ -63,13 +63,23 @@ Checks with reduced scope
   full-size read needs about 11 GB. slang checks those two levels at full size.
 - ``make synth`` covers the core, the periphery, the column without its cores,
   the broadcast spine and the hit-OR chain. The matrix level as one unit does
-  not fit the machine, so the configuration return stations along the matrix
-  edge are not synthesized. Its figures were measured on the RTL before the
+  not fit the machine. The configuration return along the matrix edge uses the
+  same edge-OR station as the hit-OR chain, 13 bits wide instead of 4, and is
+  not synthesized at that width. Its figures were measured on the RTL before the
   token path was triplicated and the reset distribution changed, and have not
   been measured again.
 - The top-level upset test reaches the column heads, end-of-column FIFOs, merge
   nodes and event builder only. The sites inside the core sit in the core's
   Verilator library, and the ``column`` and ``token_upset`` unit tests cover
   them.
-- The ``column`` test builds without coverage, because its coverage build
-  grows past 2 GB within seconds and crashes.
+- ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
+  only, because their build took 20 minutes of wall time on the loaded
+  development machine and the chip simulates at about 200 clocks per second
+  at that size. Neither completed a run in this landing.
+- The ``make perf`` figures in the README and the performance note were
+  measured before the token path was triplicated, the reset distribution
+  changed and the loss model was reworked. The RTL-top bench for the
+  inefficiency exists, but at about 250 clocks per second a 20,000-trigger run
+  takes over seven hours, and no run of it completed. The matrix model of the
+  link bench is not calibrated against RTL columns, and the cause of the loss
+  model's bias is not settled.

@@ -219,6 +219,32 @@ Not run
 - The region occupancy caused by column back-pressure at 1.5 times the rate
   was not measured.
 
+Simulation build and speed
+--------------------------
+
+The top-level tests of ``make test`` build the chip with ``omr_core`` made once
+into a Verilator library. A whole-chip build at 64 x 64 without it grew past
+9 GB and did not finish in an hour. The figures below come from builds and runs
+of ``make test`` tests. The speeds were taken while the machine ran about 18
+jobs on its 8 cores, so an idle machine is faster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Matrix
+     - Build
+     - Simulation
+   * - 64 x 64 (``top_main``)
+     - core library 37 s, chip 35 s, 0.31 GB peak (idle machine)
+     - about 250 clocks per second
+   * - 192 x 224 (``top_large``)
+     - chip 84 s of CPU (20 minutes of wall time under load), 0.88 GB peak
+     - about 200 clocks per second
+
+At these speeds a 20,000-trigger run (6.4 million clocks) takes over seven
+hours, so ``make test`` keeps its runs short and ``make perf`` holds the long
+ones.
+
 Synthesis and timing
 --------------------
 

@@ -46,37 +46,50 @@ The specification is `doc/interface.rst`. The register header is
 
 ## Running
 
-The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang
-and Python 3.
+The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang,
+SymbiYosys and Python 3. `make synth` and `make gate` also need the OpenROAD
+flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
 
 ```
-make lint     # slang on the full-size and 64 x 64 tops, Verilator -Wall by level
-make elab     # Yosys elaboration checks, hierarchy level by level
-make test     # unit, column and matrix tests
-make mutants  # 30 drawn one-line faults against their unit tests
-make formal   # SymbiYosys proofs
-make test-top # top-level tests at 64 x 64 and one at 192 x 224 (not in CI)
-make perf     # long statistics runs for the targets (not in CI, needs SciPy)
+make lint      # slang at full size and 64 x 64, Verilator -Wall by level
+make elab      # Yosys elaboration checks, hierarchy level by level
+make test      # unit and top-level tests, with coverage collected
+make coverage  # line, branch and cover-point coverage of the last make test
+make formal    # SymbiYosys proofs
+make mutants   # the drawn one-line faults against their tests
+make synth     # ASAP7 synthesis and timing per unit at both corners (not in CI)
+make gate      # gate-level reset check of the periphery netlist (not in CI)
+make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 ```
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
-`make mutants` and `make formal`. `make perf` installs SciPy from PyPI for the loss model.
-`make pnr` and `make synth` do not exist yet.
+`make coverage`, `make formal` and `make mutants`. `make perf` installs SciPy
+from PyPI for the loss model. `make pnr` does not exist yet.
+
+The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
+would otherwise schedule every core instance on its own, and its hierarchical
+build ignores modules with parameters, so each build makes `omr_core` once into
+a Verilator library and links every core to it. Tests of one parameter set
+share one build.
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file lists (`omr_rtl.f`, `omr_top.f`) and lint waivers |
-| `dv/` | testbenches, models and tests |
-| `doc/` | specification, design review, known issues |
+| `dv/` | testbenches, models, tests, mutants and coverage exclusions |
+| `doc/` | specification, verification plan, design review, performance, known issues |
+| `syn/` | synthesis configuration, constraints and timing scripts |
+| `formal/` | SymbiYosys proofs |
 | `sw/` | C register header |
 | `scripts/` | build and test scripts |
 
 ## Results
 
-Each figure below was measured once by the benches of `make perf`. The
-conditions and limits of every run are in `doc/performance.rst`.
+Each figure below was measured once by the benches of `make perf`, on the RTL
+as it stood before the token path was triplicated and the reset distribution
+changed, and has not been measured again. The conditions and limits of every
+run are in `doc/performance.rst`.
 
 | Target | Required | Measured |
 |---|---|---|
@@ -88,5 +101,11 @@ conditions and limits of every run are in `doc/performance.rst`.
 
 The periphery runs use a model of the matrix at the column interface, and the
 inefficiency uses a model of the region buffers, so none of these figures comes
-from a full RTL chip. Known issues, including everything not yet built or
+from a full RTL chip.
+
+`make synth`, run once on the same earlier RTL, met setup at 320 MHz at both
+corners for every unit it covers (worst slack +402 ps in the core at the slow
+corner). A core is 80,877 cells, 6.4 % of its 400 x 400 um footprint, and hold
+at the fast corner fails by 19 ps into the block-FIFO macro before clock-tree
+synthesis. Known issues, including everything not yet built or
 measured, are listed in `doc/known_issues.rst`.
