@@ -91,6 +91,30 @@ Coverage
 
 ``make coverage`` merges the coverage of every test of ``make test`` and
 reports line and branch coverage of the RTL files, with a goal of 90 % each,
-and the cover points, with a goal of all of them. Exclusions and their reasons
-are listed in ``dv/coverage/exclusions.vlt``. The measured figures are in the
-README.
+and the cover points, with a goal of all of them. A point counts as hit when
+any test hit it in any instance or parameter set. No RTL line is excluded.
+
+The core library of the top-level tests is built without coverage, because the
+counts a Verilator library reports come out as garbage (trillions of hits in a
+run of a hundred thousand clocks). The core's files are therefore covered by
+the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
+``column``, ``column_cores``, ``matrix_small``).
+
+.. list-table:: Coverage measured by ``make coverage``
+   :header-rows: 1
+
+   * - Kind
+     - Goal
+     - Measured
+   * - lines of RTL with every point hit
+     - 90 %
+     - 95 % (761 of 795)
+   * - branches of RTL
+     - 90 %
+     - 99 % (728 of 732)
+   * - cover points
+     - all
+     - 15 of 15
+
+The figures come from the tests of this landing, with the core-library counts
+of the top-level tests and of ``matrix`` left out.

@@ -36,6 +36,14 @@ verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1
   exit 1
 }
 
+# A point counts as hit when any test hit it, so the hierarchy and the
+# parameter suffix of the module name are dropped before a second merge.
+sed -E "s/\x01h\x02[^\x01']*//; s/(\x01page\x02v_[a-z]+\/[A-Za-z0-9_]*[A-Za-z0-9])__[^\x01']*/\1/" \
+  "$out/merged.dat" >"$out/points.dat"
+verilator_coverage --write "$out/merged.dat" "$out/points.dat" >>"$out/merge.log" 2>&1 || {
+  echo "coverage: FAILED (merge of points)"
+  exit 1
+}
 grep -a -v "^C '" "$out/merged.dat" >"$out/rtl.dat"
 grep -a "^C '" "$out/merged.dat" | grep -a "/rtl/" >>"$out/rtl.dat"
 

@@ -28,6 +28,10 @@ vflags=""
 
 common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
+# The core library is built without coverage, because counts read back from
+# a Verilator library come out as garbage. Its files are covered by the tests
+# that build the core as plain RTL.
+library_flags=$common_flags
 if [ "${OMR_COVERAGE:-0}" = 1 ] && [ ! -f "$dir/coverage_off" ]; then
   common_flags="$common_flags --coverage-line --coverage-user $root/dv/coverage/exclusions.vlt"
   run_flags="+verilator+coverage+file+coverage.dat"
@@ -65,7 +69,7 @@ if [ -f "$dir/core_library" ]; then
   core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
   grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/rtl.f" >"$build/core.f"
   grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
-  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $common_flags ${common_key:-}") | sha1sum | cut -c1-16)
+  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $library_flags") | sha1sum | cut -c1-16)
   core_objects=$root/build/objects/omr_core-$core_key
   [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
   mkdir -p "$core_objects"
@@ -73,7 +77,7 @@ if [ -f "$dir/core_library" ]; then
     flock 8
     if [ ! -f "$core_objects/libomr_core.a" ]; then
       verilator --cc --build --lib-create omr_core --top-module omr_core -GBUFFER_DEPTH="$depth" \
-        $common_flags -j "$jobs" --Mdir "$core_objects" -f "$build/core.f" >"$build/core_build.log" 2>&1 || {
+        $library_flags -j "$jobs" --Mdir "$core_objects" -f "$build/core.f" >"$build/core_build.log" 2>&1 || {
         tail -n 40 "$build/core_build.log"
         rm -f "$core_objects/libomr_core.a"
         echo "BUILD FAILED: $name (core library)"
@@ -103,9 +107,13 @@ fi
   fi
 ) 9>"$objects.lock" || exit 2
 
+# The cycle watchdog of the testbench ends a hung test. The wall-clock limit
+# only stops a crashed simulator, and a test folder may raise it in wall_limit.
+wall_limit=1200
+[ -f "$dir/wall_limit" ] && wall_limit=$(cat "$dir/wall_limit")
 cd "$build"
 rm -f coverage.dat
-timeout 1200 "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $run_flags $args 2>&1 | tee "$build/run.log"
+timeout "$wall_limit" "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $run_flags $args 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" || ! grep -q "^TEST PASSED" "$build/run.log"; then
   echo "TEST FAILED: $name"

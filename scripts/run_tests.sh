@@ -19,7 +19,12 @@ top_order() {
   for name in "$@"; do
     flags=$(cat "$root/dv/tests/$name/"{vflags,files.f,top} 2>/dev/null | tr '\n' ' ')
     if printf '%s\n' "$seen" | grep -qxF -- "$flags"; then
-      rest="$rest $name"
+      # the longest runs, which raise their wall-clock limit, go first
+      if [ -f "$root/dv/tests/$name/wall_limit" ]; then
+        rest="$name $rest"
+      else
+        rest="$rest $name"
+      fi
     else
       seen="$seen"$'\n'"$flags"
       first="$first $name"

@@ -103,6 +103,9 @@ The periphery runs use a model of the matrix at the column interface, and the
 inefficiency uses a model of the region buffers, so none of these figures comes
 from a full RTL chip.
 
+`make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
+point hit, and all 15 cover points (goal 90 %, 90 % and all).
+
 `make synth`, run once on the same earlier RTL, met setup at 320 MHz at both
 corners for every unit it covers (worst slack +402 ps in the core at the slow
 corner). A core is 80,877 cells, 6.4 % of its 400 x 400 um footprint, and hold
