@@ -45,9 +45,6 @@ Design weaknesses
 - The trigger manager drops a triggered crossing, with no L1ID, only when the
   event-order FIFO is full and its open run holds 65535 events. The L1ID reset
   of an ECR is deferred while the FIFO is full.
-- The top-level testbench switches the design's assertions off for the first
-  clocks of the power-on reset in every test but ``top_power_on``, which keeps
-  them on from time zero.
 
 Checks with reduced scope
 -------------------------

@@ -83,18 +83,6 @@
     if (!$value$plusargs("max_clocks=%d", max_clocks)) $fatal(1, "no watchdog, pass +max_clocks=N");
   end
 
-  // The internal reset reaches the distributed flops only a few clocks after
-  // rst_ni falls at power-on, so until then the design's assertions see random
-  // state. They are switched off for those clocks unless +power_on_asserts.
-  initial begin
-    if (!$test$plusargs("power_on_asserts")) begin
-      #0.5 $assertoff(0, u_dut);
-      repeat (RESET_STAGES + 4) @(posedge clk);
-      omr_log::check(!rst_n, "power-on reset released before the assertions were switched on");
-      $asserton(0, u_dut);
-    end
-  end
-
   always #1.5625 clk = ~clk;
 
   always @(negedge clk) begin

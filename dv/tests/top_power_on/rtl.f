@@ -1,1 +1,0 @@
--f ${OMR_ROOT}/rtl/omr_top.f
