@@ -110,6 +110,7 @@ package omr_pkg;
     logic                 trig_valid;
     logic [STAMP_W-1:0]   trig_stamp;
     logic [TAG_W-1:0]     trig_tag;
+    logic                 flush;  // watchdog recovery, clears the readout
     logic [TOT_W-1:0]     tot_limit;
     logic                 tw_enable;
     logic [TOT_W-1:0]     tw_threshold;
