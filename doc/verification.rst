@@ -43,9 +43,11 @@ note.
 Cover points
 ------------
 
-Cover properties in the RTL mark the corner cases of the requirements, the
-error paths and the parameter ranges. ``make coverage`` fails unless every one
-of them is hit by ``make test``.
+Cover properties in the RTL mark the corner cases of the requirements and the
+error paths, and cover properties in the top-level testbench mark the parameter
+ranges. A parameter-range point is hit when a test of that parameter set has
+checked at least one event against the reference model. ``make coverage`` fails
+unless every one of them is hit by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -83,8 +85,9 @@ of them is hit by ``make test``.
    * - ``c_depth_4``, ``c_depth_16``, ``c_tags_8``, ``c_tags_64``,
        ``c_latency_min``, ``c_latency_max``, ``c_non_square``,
        ``c_size_192x224``
-     - top
-     - the parameter ranges
+     - top-level testbench
+     - the parameter ranges (buffer depth 4 and 16, 8 and 64 tags, latency at
+       16 and 500 crossings, a non-square matrix, 192 x 224)
 
 Coverage
 --------

@@ -35,6 +35,7 @@ module tb_top #(
 `include "top_reset_access.svh"
 `include "top_seu.svh"
 `include "top_token_loss.svh"
+`include "top_watchdog.svh"
 
   initial begin
     string name;
@@ -66,7 +67,34 @@ module tb_top #(
       "reset_access": test_reset_access();
       "seu": test_seu();
       "token_loss": test_token_loss();
+      "watchdog": test_watchdog();
       default: $fatal(1, "unknown test %s", name);
     endcase
   end
+
+  // PARAMETER RANGES
+  int unsigned events_seen;
+  int unsigned latency_seen;
+
+  always @(posedge clk) begin
+    events_seen  <= (env == null) ? 0 : env.model.events_checked;
+    latency_seen <= (env == null) ? 0 : env.model.latency_now();
+  end
+
+  c_depth_4 :
+  cover property (@(posedge clk) BUFFER_DEPTH == 4 && events_seen > 0);
+  c_depth_16 :
+  cover property (@(posedge clk) BUFFER_DEPTH == 16 && events_seen > 0);
+  c_tags_8 :
+  cover property (@(posedge clk) NUM_TAGS == 8 && events_seen > 0);
+  c_tags_64 :
+  cover property (@(posedge clk) NUM_TAGS == 64 && events_seen > 0);
+  c_latency_min :
+  cover property (@(posedge clk) latency_seen == MIN_LATENCY && events_seen > 0);
+  c_latency_max :
+  cover property (@(posedge clk) latency_seen == MAX_LATENCY_LIMIT && events_seen > 0);
+  c_non_square :
+  cover property (@(posedge clk) CORE_ROWS != CORE_COLS && events_seen > 0);
+  c_size_192x224 :
+  cover property (@(posedge clk) CORE_ROWS == 24 && CORE_COLS == 28 && events_seen > 0);
 endmodule
