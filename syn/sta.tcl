@@ -66,8 +66,13 @@ foreach pin [all_registers -data_pins] {
     }
   }
 }
+# A unit whose registers only load constants (a reset synchronizer) has no
+# timed path into them, which is reported as such rather than as a slack.
 dict for {unit pins} $units {
-  puts "result $unit setup [worst $pins max] hold [worst $pins min]"
+  if { [catch { set line "setup [worst $pins max] hold [worst $pins min]" }] } {
+    set line "no timed path into its registers"
+  }
+  puts "result $unit $line"
 }
 
 # AREA AND CELLS
