@@ -534,6 +534,16 @@ Nothing moves into or out of a triggered entry. A core that holds a token waits 
 an entry that is not readable for at most ``STALE_WAIT`` (32) crossings, and
 then reads it with the ``stale`` flag and the codes it has.
 
+Flush
+~~~~~
+
+A broadcast with ``flush`` set releases every triggered entry of the region on
+the edge that ends its clock, without a record. Entries not yet triggered are
+kept with their hits, codes and links, and the pixel front end is not touched.
+A link to a released entry is cut as for any other release. A trigger broadcast
+in the same clock as a flush is ignored, so its entry stays untriggered, and the
+column head drops its tag as well. The periphery never sends the two together.
+
 Readout order
 -------------
 
@@ -596,14 +606,29 @@ The valid bit, the token flag and the tag of a word are triplicated in every
 column stage, and ``down_valid_o`` is the voted main valid bit. A corrected copy
 never changes the word at the port, so the rule above holds through an upset.
 
+The flush of the watchdog recovery reaches the column head and every core of a
+column in the same clock A. On the edge that ends A every core readout drops its
+token and any read in progress, every column stage is emptied, and the head
+empties its tag queue and delay line and ignores a trigger that meets the flush.
+Each triplicated bit is written with the same value in all three copies, so a
+flush counts no correction in ``SEU_LOGIC``.
+
+The flush is the only case in which valid falls without a transfer. A word
+that moves on the edge that ends A enters the end-of-column FIFO, which the
+periphery clears on the same edge. ``col_valid_o`` is low in the clock after A,
+and from then on the column runs as after reset while the untriggered entries
+stay in the regions.
+
 Event builder
 -------------
 
 The event builder pops descriptors in trigger order. For a tagged descriptor
 it takes records until the root token of that tag and closes the event.
 
-- A token or record whose tag differs from the descriptor's sets the
-  ``tag_error`` flag of the event.
+- A record or root token whose tag differs from the descriptor's is not put in
+  the event. It ends the event at once, flagged ``tag_error`` and ``timeout``
+  and counted in ``WATCHDOG_EVENTS``, and starts the recovery described under
+  Watchdog recovery.
 - Records beyond ``event_limit`` are drained and dropped, and the event is
   flagged ``truncated``. An ``event_limit`` of zero means no limit, and the
   limit can be set up to 65535.
@@ -613,22 +638,27 @@ it takes records until the root token of that tag and closes the event.
 - A record with the ``stale`` flag sets the event's ``stale`` flag.
 - An event not closed within ``watchdog_limit`` crossings of its descriptor
   reaching the head of the FIFO, not counting crossings in which the output was
-  back-pressured, is flagged ``timeout``, counted and closed as described
-  under Watchdog recovery. A limit of zero disables the watchdog.
+  back-pressured, is ended in the same way with ``timeout`` alone. A limit of
+  zero disables the watchdog.
 
 An empty or coalesced descriptor closes at once as a header and a trailer.
 
 - A record is compared with the record received just before it in the same
   event, kept or dropped. Duplicate suppression comes first, and a duplicate
-  does not count towards ``event_limit``. The ``stale`` and ``tag_error`` flags
-  consider every record received.
-- The root token closes the event even when its tag differs.
+  does not count towards ``event_limit``. The ``stale`` flag considers every
+  record received.
+- The words of a beat are taken in slot order. When slot 1 carries the other
+  tag, the record in slot 0 is put in the event before it ends. This happens
+  after a lost token, when a column buffer pairs the last record of one tag
+  with the first word of the next.
 - ``duplicate`` pulses once per suppressed record, on consecutive clocks when
   one beat holds two. ``truncated`` and ``watchdog`` pulse once per flagged
   event.
 - The watchdog applies to tagged events only. Its count starts when the
   descriptor is taken and the header is sent, and a crossing counts only when
-  the output was ready in all of its clocks.
+  the output was ready in all of its clocks. The compare with the limit is
+  registered, so the event takes no root beat from the clock after its count
+  reaches ``watchdog_limit`` and ends in that clock.
 - An empty descriptor with a count above one, or with the coalesced flag, is a
   run entry. A count of zero is taken as one.
 - The tag is released one clock after the trailer enters the output register.
@@ -636,40 +666,99 @@ An empty or coalesced descriptor closes at once as a header and a trailer.
 Watchdog recovery
 ~~~~~~~~~~~~~~~~~
 
-A tagged event that is still open when its watchdog count reaches
-``watchdog_limit`` is closed at once, and the readout is flushed. This recovers
-from a token or a record lost on its way, for example by two upsets in the
-copies of one triplicated bit, without a chip reset. R is the clock in which
-the builder decides the timeout.
+A tagged event that cannot close is ended early, and the readout is flushed.
+This recovers from a token or a record lost on its way, for example by two
+upsets in the copies of one triplicated bit, without a chip reset. After a
+lost root token the next word at the root has the next tag, so the event
+usually ends on that word, long before its watchdog count runs out. The
+builder registers its decision before the trigger manager sees it, so R is the
+clock after the one in which the event ends.
 
-1. At R the builder sends the trailer of the open event with ``timeout`` set
-   and counts it in ``WATCHDOG_EVENTS``. From R to A it drops every root beat,
-   and the tag pool grants no tag.
+1. The beat that brings the other tag is taken in the clock that ends the
+   event. From R the builder sends the trailer of the ended event as soon as
+   the output takes it and releases its tag. From R to A it takes and drops
+   every root beat, and the tag pool grants no tag.
 2. A trigger in this window gets an empty event with its own L1ID, as when no
    tag is free. A tag released in the window goes back to the pool but is not
    granted.
-3. The trigger manager launches ``flush`` on the broadcast spine in the first
-   phase 5 after R (clock L). Every tagged trigger was launched at or before R,
-   so it reaches the regions before the flush.
+3. The trigger manager launches ``flush`` on the broadcast spine for one clock
+   in the first phase 5 after R (clock L). The last tag can be granted in the
+   clock before R and its trigger is launched in R, so every tagged trigger
+   reaches the regions before the flush.
 4. The flush reaches every column head and core at A = L + ``BCAST_LATENCY``. A
-   periphery copy, delayed to the same depth, reaches every end-of-column FIFO
-   and merge node at A. On the edge that ends clock A the regions release every
-   triggered entry without a record, the readouts drop their token, and the
-   column stages, head queues and delay lines, end-of-column FIFOs and merge
-   nodes are emptied. Entries not yet triggered are kept.
+   periphery copy, delayed to the same depth, reaches every end-of-column FIFO,
+   every merge node and the builder at A. On the edge that ends clock A the
+   regions release every triggered entry without a record, the readouts drop
+   their token, and the column stages, head queues and delay lines,
+   end-of-column FIFOs and merge nodes are emptied. A word that moves on that
+   edge is dropped with them. Entries not yet triggered are kept.
 5. Without waiting for records, the builder closes in order as many
-   descriptors as the event-order FIFO held at R. A tagged one closes as a
+   descriptors as the event-order FIFO holds in R. These are all the
+   descriptors pushed up to the last granted tag. A tagged one closes as a
    header and a trailer flagged ``timeout``, is counted in ``WATCHDOG_EVENTS``
-   and releases its tag. An empty one closes as usual. Root beats after A are
-   kept for the events that follow.
+   and releases its tag. An empty one or a run entry closes as usual, and a
+   run counts as one descriptor, also when later triggers join it. Root beats
+   after A are kept for the events that follow.
 6. From A + 1 the pool grants tags again.
+
+.. list-table:: Recovery clocks
+   :header-rows: 1
+
+   * - Clock
+     - Phase
+     - Action
+   * - event ends
+     - any
+     - the clock after the watchdog count reached its limit, or the clock
+       in which a word with another tag is taken
+   * - R
+     - any
+     - ``recover`` pulse to the trigger manager, FIFO fill counted, drop and
+       tag hold start, trailer sent when the output is ready
+   * - L
+     - 5
+     - ``flush`` on the spine, first phase 5 after R, so 1 to 8 clocks after R
+   * - A = L + 8
+     - 5
+     - flush at the matrix, the column buffers, the merge nodes and the
+       builder, all emptied on the edge that ends A
+   * - A + 1
+     - 6
+     - root beats taken by events again, tags granted again
+
+.. list-table:: Recovery signals in the periphery
+   :header-rows: 1
+
+   * - From
+     - To
+     - Signal
+     - Meaning
+   * - ``omr_event_builder``
+     - ``omr_trigger_manager``
+     - ``recover``
+     - one-clock pulse in R
+   * - ``omr_trigger_manager``
+     - ``omr_event_builder``
+     - ``desc_count``
+     - fill of the event-order FIFO, read in R
+   * - ``omr_trigger_manager``
+     - flush copies
+     - ``flush_ahead``
+     - high in A - 1, registered once more per group of eight columns and
+       for the builder
+   * - flush copies
+     - ``omr_eoc_fifo``, ``omr_merge_node``, ``omr_event_builder``
+     - ``flush``
+     - high in A
 
 A tag granted after the flush is broadcast after it, and no triggered entry,
 token or word from before the flush survives it, so no hit can enter another
-event. Records of the timed-out event that reached the root before R stay in
-it. The pool is blocked for at most ``PHASES`` + ``BCAST_LATENCY`` + 1 clocks
-(17), and each flushed descriptor costs two output beats, at most
-``EVENT_FIFO_DEPTH`` of them.
+event. Records of the ended event taken before R stay in it. The pool is
+blocked for at most ``PHASES`` + ``BCAST_LATENCY`` + 1 clocks (17), and each
+flushed descriptor costs two output beats, at most ``EVENT_FIFO_DEPTH`` of
+them. The decision state, the hold and the periphery copies of the flush are
+triplicated like the rest of the builder and trigger manager control, so a
+single upset cannot lose the flush at the readout or end the hold early.
 
 A ``watchdog_limit`` shorter than the drain time of a healthy event flushes
 healthy events. Their data is lost and counted, but the readout keeps running.
@@ -1084,15 +1173,19 @@ from the column head to the event builder.
    * - end-of-column FIFO
      - pointers, fill level, held beat, token flag and tag of every stored word
    * - merge node
-     - phase, output valid bits, beat valid bits and token flags of both entries
+     - phase, output valid bits, beat valid bits, token flags and tags of both
+       entries
    * - event builder
      - control state with the tag being drained, run, trailer, watchdog,
-       release pulse and released tag
+       release pulse, released tag and recovery state
+   * - periphery
+     - the delayed copies of ``flush`` for the end-of-column FIFOs, merge nodes
+       and builder
 
 Record data (stale flag, core row, region, column, hit map and ToT) is not
-protected. Neither are the tags inside the merge tree, because no node compares
-them. An upset there can change a record or set the event's ``tag_error`` flag,
-but it cannot move a word into another event or stop the readout. The trigger
+protected. An upset there can change a record, but it cannot move a word into
+another event or stop the readout. The tags in the merge tree are triplicated,
+because the builder ends an event on a record of another tag. The trigger
 fields of the spine and of the core broadcast registers are not protected
 either, and the register file holds its own data storage.
 
@@ -1107,7 +1200,8 @@ upset. Each copy is rewritten from the vote every clock, so an upset makes the
 copies disagree for exactly one clock, whether the word moves, waits under
 back-pressure or the entry is empty. Cores and column heads report through the
 return chain of their column, and the end-of-column FIFOs and merge nodes
-through a registered OR tree in groups of eight, which is the fifth source of
+and the periphery copies of ``flush`` through a registered OR tree in groups
+of eight, which is the fifth source of
 ``SEU_LOGIC``. Corrections that meet in one OR on the same clock count once.
 Two upsets in the copies of one bit within one clock are not corrected. The
 watchdog recovers the event they break.
@@ -1177,6 +1271,9 @@ a pulse, and a read carries zero data.
    * - every unit
      - ``omr_global_regs``
      - ``omr_monitor_t`` pulses and values
+
+The recovery signals between the periphery units are listed under Watchdog
+recovery.
 
 Matrix broadcast
 ~~~~~~~~~~~~~~~~

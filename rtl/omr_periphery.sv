@@ -30,6 +30,10 @@ module omr_periphery
     input  logic                                          matrix_seu_i
 );
 
+  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
+  localparam int unsigned FLUSH_GROUP = 8;  // columns per copy of the flush
+  localparam int unsigned FLUSH_GROUPS = (CORE_COLS + FLUSH_GROUP - 1) / FLUSH_GROUP;
+
   `OMR_ASSERT_INIT(a_rows_used, CORE_ROWS <= MAX_CORE_ROWS)
 
   // RESET DISTRIBUTION
@@ -113,17 +117,20 @@ module omr_periphery
   );
 
   // TRIGGER AND TAG MANAGER
-  bcast_t                   trigger_bcast;
-  logic                     desc_valid;
-  logic                     desc_ready;
-  event_desc_t              desc;
-  logic                     desc_coalesced;
-  logic                     release_valid;
-  logic        [ TAG_W-1:0] release_tag;
-  logic                     empty_event;
-  logic        [L1ID_W-1:0] l1id;
-  logic        [BCID_W-1:0] bcid;
-  logic                     trigger_seu;
+  bcast_t                         trigger_bcast;
+  logic                           desc_valid;
+  logic                           desc_ready;
+  event_desc_t                    desc;
+  logic                           desc_coalesced;
+  logic        [FIFO_COUNT_W-1:0] desc_count;
+  logic                           release_valid;
+  logic        [       TAG_W-1:0] release_tag;
+  logic                           recover;
+  logic                           flush_ahead;
+  logic                           empty_event;
+  logic        [      L1ID_W-1:0] l1id;
+  logic        [      BCID_W-1:0] bcid;
+  logic                           trigger_seu;
 
   omr_trigger_manager #(
       .NUM_TAGS   (NUM_TAGS),
@@ -147,6 +154,9 @@ module omr_periphery
       .desc_ready_i     (desc_ready),
       .release_valid_i  (release_valid),
       .release_tag_i    (release_tag),
+      .desc_count_o     (desc_count),
+      .recover_i        (recover),
+      .flush_ahead_o    (flush_ahead),
       .empty_event_o    (empty_event),
       .l1id_o           (l1id),
       .bcid_o           (bcid),
@@ -187,6 +197,32 @@ module omr_periphery
     end
   end
 
+  // READOUT FLUSH
+  // The last stage of the periphery copy of the flush is one triplicated
+  // register per group of eight columns and one for the builder, so no
+  // single net spans the periphery. All reach A in the same clock as the
+  // matrix, which clears its side on the same edge.
+  logic [FLUSH_GROUPS:0] flush_group;  // the last one feeds the builder
+  logic [FLUSH_GROUPS:0] flush_corrected;
+  logic [ CORE_COLS-1:0] column_flush;
+
+  for (genvar group = 0; group <= FLUSH_GROUPS; group++) begin : g_flush
+    omr_tmr_reg #(
+        .WIDTH(1)
+    ) u_flush_copy (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .en_i       (1'b1),
+        .d_i        (flush_ahead),
+        .q_o        (flush_group[group]),
+        .corrected_o(flush_corrected[group])
+    );
+  end
+
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_column_flush
+    assign column_flush[column] = flush_group[column/FLUSH_GROUP];
+  end
+
   // END OF COLUMN
   logic       [CORE_COLS-1:0] leaf_valid;
   logic       [CORE_COLS-1:0] leaf_ready;
@@ -199,6 +235,7 @@ module omr_periphery
     ) u_eoc_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
+        .flush_i     (column_flush[column]),
         .col_valid_i (col_valid_i[column]),
         .col_word_i  (col_word_i[column]),
         .col_ready_o (col_ready_o[column]),
@@ -220,6 +257,7 @@ module omr_periphery
   ) u_merge_tree (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .flush_i     (column_flush),
       .leaf_valid_i(leaf_valid),
       .leaf_i      (leaf),
       .leaf_ready_o(leaf_ready),
@@ -229,14 +267,14 @@ module omr_periphery
       .seu_o       (tree_seu)
   );
 
-  // Column buffers and tree nodes sit along the whole periphery, so their
-  // corrections are gathered in registered groups.
+  // Column buffers, tree nodes and flush copies sit along the whole
+  // periphery, so their corrections are gathered in registered groups.
   omr_seu_gather #(
-      .WIDTH(CORE_COLS + 1)
+      .WIDTH(CORE_COLS + FLUSH_GROUPS + 2)
   ) u_seu_gather (
       .clk_i (clk_i),
       .rst_ni(rst_n),
-      .seu_i ({tree_seu, eoc_seu}),
+      .seu_i ({flush_corrected, tree_seu, eoc_seu}),
       .seu_o (readout_seu)
   );
 
@@ -259,6 +297,7 @@ module omr_periphery
       .desc_i          (desc),
       .desc_coalesced_i(desc_coalesced),
       .desc_ready_o    (desc_ready),
+      .desc_count_i    (desc_count),
       .root_valid_i    (root_valid),
       .root_i          (root),
       .root_ready_o    (root_ready),
@@ -267,6 +306,8 @@ module omr_periphery
       .evt_ready_i     (evt_ready),
       .release_valid_o (release_valid),
       .release_tag_o   (release_tag),
+      .recover_o       (recover),
+      .flush_i         (flush_group[FLUSH_GROUPS]),
       .event_limit_i   (cfg.event_limit),
       .watchdog_limit_i(cfg.watchdog_limit),
       .truncated_o     (truncated),
@@ -406,5 +447,7 @@ module omr_periphery
   `OMR_ASSERT_KNOWN(a_strobe_known, bx_strobe, clk_i, rst_n)
   `OMR_ASSERT(a_strobe_phase, !bx_strobe || (phase == LAST_PHASE), clk_i, rst_n)
   `OMR_ASSERT(a_launch_phase, bcast_o.bx_strobe == (phase == LAST_PHASE), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_depth, flush_group[0] == $past(bcast_o.flush, BCAST_LATENCY), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_together, flush_group == '0 || flush_group == '1, clk_i, rst_n)
 
 endmodule

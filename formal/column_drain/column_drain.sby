@@ -3,9 +3,12 @@ drain2 drain
 drain3 drain
 drain4 drain
 fair2 fair
+flush2 drain
+flush3 drain
 head3 head
 head4 head
 head8 head
+flushhead4 head
 
 [options]
 mode prove
@@ -24,9 +27,13 @@ drain3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 --top omr_column_drai
 drain4: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=4 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 # With no back-pressure and busy token holders a record leaves within 9 clocks.
 fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 -G BOUND=9 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+# A flush may come on any clock, with everything in flight.
+flush2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FLUSH=1 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+flush3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 -G FLUSH=1 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 head3: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=3 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
 head4: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=4 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
 head8: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=8 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
+flushhead4: read_slang -D SYNTHESIS -D FORMAL -I . -G NUM_TAGS=4 -G FLUSH=1 --top omr_column_head_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_reset_sync.sv omr_column_head.sv omr_column_head_harness.sv
 drain: prep -top omr_column_drain_harness
 fair: prep -top omr_column_drain_harness
 head: prep -top omr_column_head_harness

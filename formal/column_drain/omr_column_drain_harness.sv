@@ -8,9 +8,11 @@ module omr_column_drain_harness
     parameter int unsigned MAX_RECORDS = 3,  // records of one core per token
     parameter int unsigned INDEX_W = 4,  // record numbers per core, modulo
     parameter bit FAIR = 1'b0,  // no back-pressure and no idle token holder
-    parameter int unsigned BOUND = 32  // clocks a record may take, with FAIR set
+    parameter int unsigned BOUND = 32,  // clocks a record may take, with FAIR set
+    parameter bit FLUSH = 1'b0  // flush_i empties the column
 ) (
     input logic                        clk_i,
+    input logic                        flush_i,
     input logic                        head_offer_i,
     input logic [          STAGES-1:0] emit_i,         // a holder offers its next word
     input logic [          STAGES-1:0] finish_i,       // that word is its token
@@ -54,6 +56,19 @@ module omr_column_drain_harness
     return word;
   endfunction
 
+  // FLUSH
+  // Every stage and every modelled holder and head act on the same clock, as
+  // in a column. Whatever is in flight then is gone.
+  logic flush;
+  logic flush_q;
+
+  assign flush = FLUSH && flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) flush_q <= 1'b0;
+    else flush_q <= flush;
+  end
+
   // BUS
   logic      [ STAGES:0] bus_valid;  // index s enters stage s
   col_word_t [ STAGES:0] bus_word;
@@ -71,7 +86,7 @@ module omr_column_drain_harness
       head_hold_q <= 1'b0;
       head_tag_q  <= '0;
     end else begin
-      head_hold_q <= bus_valid[0] && !bus_ready[0];
+      head_hold_q <= bus_valid[0] && !bus_ready[0] && !flush;
       if (bus_valid[0] && bus_ready[0]) head_tag_q <= head_tag_q + 1'b1;
     end
   end
@@ -95,6 +110,7 @@ module omr_column_drain_harness
   logic      [STAGES-1:0]               token_take;
   logic      [STAGES-1:0]               finish;
   logic      [STAGES-1:0]               record_sent;
+  logic      [STAGES-1:0]               stage_seu;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
     assign own_valid[stage] = hold_q[stage] && (offer_q[stage] || FAIR || emit_i[stage]);
@@ -113,6 +129,7 @@ module omr_column_drain_harness
     omr_column_stage u_stage (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
+        .flush_i      (flush),
         .hold_i       (hold_q[stage]),
         .up_valid_i   (bus_valid[stage]),
         .up_word_i    (bus_word[stage]),
@@ -126,7 +143,7 @@ module omr_column_drain_harness
         .down_valid_o (bus_valid[stage+1]),
         .down_word_o  (bus_word[stage+1]),
         .down_ready_i (bus_ready[stage+1]),
-        .seu_o        ()
+        .seu_o        (stage_seu[stage])
     );
 
     always_ff @(posedge clk_i or negedge rst_n) begin
@@ -149,6 +166,11 @@ module omr_column_drain_harness
           hold_q[stage] <= 1'b0;
         end else if (record_sent[stage]) begin
           place_q[stage] <= place_q[stage] + 1'b1;
+        end
+        if (flush) begin
+          hold_q[stage]  <= 1'b0;
+          place_q[stage] <= '0;
+          offer_q[stage] <= 1'b0;
         end
       end
     end
@@ -188,9 +210,17 @@ module omr_column_drain_harness
       && STAGE_W'(out_word.core_row) >= floor_q;
   assign group_ok = !out_fire || (out_word.token ? out_token_ok : out_record_ok);
 
+  // After a flush every bus expects the next tag the head gives out.
+  logic [TAG_W-1:0] head_tag_next;
+
+  assign head_tag_next = head_tag_q + TAG_W'(bus_valid[0] && bus_ready[0]);
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       expect_q <= '0;
+      floor_q  <= '0;
+    end else if (flush) begin
+      expect_q <= {STAGES{head_tag_next}};
       floor_q  <= '0;
     end else begin
       for (int stage = 1; stage < STAGES; stage++) begin
@@ -262,6 +292,13 @@ module omr_column_drain_harness
       end
       if (!watched_q || watch_leave) wait_q <= '0;
       else if (wait_q != '1) wait_q <= wait_q + 1'b1;
+      // A record of the watched core in flight is lost, so its count restarts
+      // at the records it has sent.
+      if (flush) begin
+        watched_q <= 1'b0;
+        wait_q    <= '0;
+        left_q    <= sent_q[watch_stage_q] + INDEX_W'(record_sent[watch_stage_q]);
+      end
     end
   end
 
@@ -276,7 +313,7 @@ module omr_column_drain_harness
     if (!rst_n) begin
       out_waiting_q <= 1'b0;
     end else begin
-      out_waiting_q <= out_valid && !out_ready;
+      out_waiting_q <= out_valid && !out_ready && !flush;
     end
   end
 
@@ -291,6 +328,8 @@ module omr_column_drain_harness
   logic      [STAGES-1:0][1:0] slot_valid;
   col_word_t [STAGES-1:0][1:0] slot_word;
   logic                        flow_ok;
+  logic                        flush_ok;
+  logic                        upset_ok;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_peek
     // The token flag and tag of an entry are the voted guard, not the payload copy.
@@ -356,6 +395,10 @@ module omr_column_drain_harness
     flow_ok = flow_ok && head_tag_q == tag && watched_q == found;
   end
 
+  // Nothing survives a flush, and clearing all copies is no correction.
+  assign flush_ok = !flush_q || (slot_valid == '0 && !head_hold_q && hold_q == '0);
+  assign upset_ok = stage_seu == '0;
+
   // PROPERTIES
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -367,6 +410,8 @@ module omr_column_drain_harness
       assert (progress_ok);
       assert (stable_ok);
       assert (flow_ok);
+      assert (flush_ok);
+      assert (upset_ok);
     end
   end
 `else
@@ -384,8 +429,10 @@ module omr_column_drain_harness
     `OMR_ASSERT(a_progress, watched_q |-> wait_q < WAIT_W'(BOUND), clk_i, rst_n)
   end
   `OMR_ASSERT(a_flow, flow_ok, clk_i, rst_n)
-  `OMR_ASSERT(a_out_stable, out_valid && !out_ready |=> out_valid && $stable(out_word), clk_i,
-              rst_n)
+  `OMR_ASSERT(a_flush, flush_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_no_upset, upset_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_out_stable, out_valid && !out_ready && !flush |=> out_valid && $stable(out_word),
+              clk_i, rst_n)
 `endif
 
 endmodule

@@ -5,13 +5,15 @@ module omr_column_head_harness
   import omr_pkg::*;
 #(
     parameter int unsigned NUM_TAGS = 4,
-    parameter int unsigned INDEX_W  = 4   // broadcast numbers, modulo
+    parameter int unsigned INDEX_W  = 4,    // broadcast numbers, modulo
+    parameter bit          FLUSH    = 1'b0  // flush_request_i empties the head
 ) (
     input logic               clk_i,
+    input logic               flush_request_i,
     input logic               trig_request_i,
     input logic [  TAG_W-1:0] trig_tag_i,
     input logic               token_ready_i,
-    input logic [INDEX_W-1:0] watch_index_i    // held in reset
+    input logic [INDEX_W-1:0] watch_index_i     // held in reset
 );
 
   localparam int unsigned AGE_W = $clog2(TOKEN_DELAY + 2);
@@ -46,13 +48,35 @@ module omr_column_head_harness
   assign trig_valid = live_q && trig_request_i && 32'(pending) < NUM_TAGS;
   assign pop = token_valid && token_ready_i;
 
+  // FLUSH
+  // The head registers the flush like a trigger, so it acts in the clock
+  // after flush (flush_q). Every broadcast sent up to then is dropped,
+  // including one that arrived with the flush, and one in the clock of
+  // flush_q is kept.
+  logic flush;
+  logic flush_q;
+  logic after_flush_q;
+
+  assign flush = FLUSH && live_q && flush_request_i;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q       <= 1'b0;
+      after_flush_q <= 1'b0;
+    end else begin
+      flush_q       <= flush;
+      after_flush_q <= flush_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       sent_q   <= '0;
       popped_q <= '0;
     end else begin
       if (trig_valid) sent_q <= sent_q + 1'b1;
-      if (pop) popped_q <= popped_q + 1'b1;
+      if (flush_q) popped_q <= sent_q;
+      else if (pop) popped_q <= popped_q + 1'b1;
     end
   end
 
@@ -64,6 +88,7 @@ module omr_column_head_harness
       .rst_ni       (rst_n),
       .trig_valid_i (trig_valid),
       .trig_tag_i   (trig_tag_i),
+      .flush_i      (flush),
       .token_valid_o(token_valid),
       .token_word_o (token_word),
       .token_ready_i(token_ready_i),
@@ -115,7 +140,7 @@ module omr_column_head_harness
         watched_tag_q <= trig_tag_i;
         age_q         <= AGE_W'(1);
       end else begin
-        if (watch_pop) watched_q <= 1'b0;
+        if (watch_pop || flush_q) watched_q <= 1'b0;
         if (age_q != AGE_MAX) age_q <= age_q + 1'b1;
       end
     end
@@ -130,7 +155,7 @@ module omr_column_head_harness
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) waiting_q <= 1'b0;
-    else waiting_q <= token_valid && !token_ready_i;
+    else waiting_q <= token_valid && !token_ready_i && !flush_q;
   end
 
   always_ff @(posedge clk_i) waiting_word_q <= token_word;
@@ -144,6 +169,7 @@ module omr_column_head_harness
   localparam int unsigned SPAN = 2 * NUM_TAGS;
   localparam int unsigned SLOT_W = $clog2(NUM_TAGS);
 
+  logic              flush_ok;
   logic              write_lap;
   logic [SLOT_W-1:0] write_index;
   logic              mature_lap;
@@ -186,7 +212,7 @@ module omr_column_head_harness
       if (32'(age_q) >= 2 && bit_index > 32'(age_q) - 2) older += 32'(line[bit_index]);
     end
 
-    queue_ok = 32'(write_index) < NUM_TAGS && 32'(mature_index) < NUM_TAGS
+    queue_ok = u_dut.flush_q == flush_q && 32'(write_index) < NUM_TAGS && 32'(mature_index) < NUM_TAGS
         && 32'(read_index) < NUM_TAGS && 32'(pending) <= NUM_TAGS
         && queued == 32'(pending) - 32'(u_dut.trig_valid_q)
         && young == (write_place + SPAN - mature_place) % SPAN && due + young == queued
@@ -206,6 +232,9 @@ module omr_column_head_harness
     end
   end
 
+  // Nothing queued before a flush is offered after it.
+  assign flush_ok = !after_flush_q || !token_valid;
+
   // PROPERTIES
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -218,6 +247,7 @@ module omr_column_head_harness
       assert (stable_ok);
       assert (!seu);
       assert (queue_ok);
+      assert (flush_ok);
     end
   end
 `else
@@ -227,10 +257,11 @@ module omr_column_head_harness
   `OMR_ASSERT(a_not_early, watch_front && token_valid |-> 32'(age_q) >= TOKEN_DELAY, clk_i, rst_n)
   `OMR_ASSERT(a_progress, watch_front && 32'(age_q) > TOKEN_DELAY |-> token_valid, clk_i, rst_n)
   `OMR_ASSERT(a_token_word, token_valid |-> token_word == bare_token, clk_i, rst_n)
-  `OMR_ASSERT(a_token_stable, token_valid && !token_ready_i |=> token_valid && $stable(token_word),
-              clk_i, rst_n)
+  `OMR_ASSERT(a_token_stable, token_valid && !token_ready_i && !flush_q |=> token_valid && $stable
+                              (token_word), clk_i, rst_n)
   `OMR_ASSERT(a_no_upset, !seu, clk_i, rst_n)
   `OMR_ASSERT(a_queue, queue_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_flush, flush_ok, clk_i, rst_n)
 `endif
 
 endmodule

@@ -146,6 +146,8 @@ module omr_merge_harness
   end
 
   // DESIGN UNDER PROOF
+  // The order proof runs without a flush. The flush is checked by the
+  // assertions of the node and by the chain test.
   logic       root_valid;
   tree_beat_t root;
 
@@ -153,6 +155,7 @@ module omr_merge_harness
     omr_merge_node u_dut (
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
+        .flush_i      (1'b0),
         .left_valid_i (leaf_valid[0]),
         .left_i       (leaf_beat[0]),
         .left_ready_o (leaf_ready[0]),
@@ -170,6 +173,7 @@ module omr_merge_harness
     ) u_dut (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
+        .flush_i     ('0),
         .leaf_valid_i(leaf_valid),
         .leaf_i      (leaf_beat),
         .leaf_ready_o(leaf_ready),

@@ -8,6 +8,7 @@ module omr_tag_pool_harness
 ) (
     input logic             clk_i,
     input logic             take_request_i,
+    input logic             hold_i,
     input logic             release_request_i,
     input logic [TAG_W-1:0] release_pick_i
 );
@@ -35,6 +36,7 @@ module omr_tag_pool_harness
   // LEGAL STIMULUS
   // Takes follow the issue-slot contract of the pool: only with a tag on
   // offer and never on two clocks in a row. Only allocated tags are released.
+  // The hold is free, as in a recovery, where releases go on under it.
   logic             take;
   logic             take_q;
   logic             release_valid;
@@ -73,6 +75,7 @@ module omr_tag_pool_harness
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .take_i         (take),
+      .hold_i         (hold_i),
       .release_valid_i(release_valid),
       .release_tag_i  (release_pick_i),
       .free_valid_o   (free_valid),
@@ -83,10 +86,12 @@ module omr_tag_pool_harness
   // CHECKS
   // The offer is registered, so it shows the lowest tag that was free one
   // clock earlier. That also makes a tag released on one edge available from
-  // the second edge after it.
+  // the second edge after it. A hold takes the offer away in its own clock
+  // and nowhere else, so tags released under it are offered right after.
   logic             exclusive_ok;
   logic             range_ok;
   logic             offer_ok;
+  logic             hold_ok;
   logic [TAG_W-1:0] lowest_last;
   logic [TAG_W-1:0] lowest_now;
 
@@ -94,8 +99,9 @@ module omr_tag_pool_harness
   assign lowest_now = lowest(~allocated_q);
   assign exclusive_ok = !take || (32'(free_tag) < NUM_TAGS && !allocated_q[free_tag]);
   assign range_ok = !free_valid || 32'(free_tag) < NUM_TAGS;
-  assign offer_ok = !settled_q || (free_valid == (free_last_q != '0)
+  assign offer_ok = !settled_q || (free_valid == (!hold_i && free_last_q != '0)
       && (!free_valid || free_tag == lowest_last));
+  assign hold_ok = !hold_i || (!free_valid && !take);
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
@@ -103,6 +109,7 @@ module omr_tag_pool_harness
       assert (exclusive_ok);
       assert (range_ok);
       assert (offer_ok);
+      assert (hold_ok);
       assert (!seu);
     end
   end
@@ -110,7 +117,9 @@ module omr_tag_pool_harness
   `OMR_ASSERT(a_exclusive, take |-> 32'(free_tag) < NUM_TAGS && !allocated_q[free_tag], clk_i,
               rst_n)
   `OMR_ASSERT(a_range, free_valid |-> 32'(free_tag) < NUM_TAGS, clk_i, rst_n)
-  `OMR_ASSERT(a_offer, settled_q |-> free_valid == ($past(allocated_q) != '1), clk_i, rst_n)
+  `OMR_ASSERT(a_offer, settled_q |-> free_valid == (!hold_i && $past(allocated_q) != '1), clk_i,
+              rst_n)
+  `OMR_ASSERT(a_hold, hold_i |-> !free_valid && !take, clk_i, rst_n)
   `OMR_ASSERT(a_offer_lowest, settled_q && free_valid |-> free_tag == $past(lowest_now), clk_i,
               rst_n)
   `OMR_ASSERT(a_no_upset, !seu, clk_i, rst_n)

@@ -16,11 +16,14 @@ module omr_trigger_tag_harness
     input logic [ LATENCY_W-1:0] latency_i,
     input logic                  desc_ready_i,
     input logic                  release_request_i,
-    input logic [     TAG_W-1:0] release_pick_i
+    input logic [     TAG_W-1:0] release_pick_i,
+    input logic                  recover_request_i
 );
 
   localparam logic [PHASE_W-1:0] PULSE_PHASE = PHASE_W'(DECODE_DELAY - 1);
   localparam int unsigned FRAME_CROSSINGS = PATTERN_W - 1;  // pulse slots a frame keeps busy
+  localparam logic [PHASE_W-1:0] FLUSH_PHASE = PHASE_W'(5);
+  localparam int unsigned TRAVEL_W = $clog2(BCAST_LATENCY + 1);
 
   // RESET
   logic started_q = 1'b0;
@@ -98,6 +101,42 @@ module omr_trigger_tag_harness
     end
   end
 
+  // RECOVERY WINDOW
+  // A recovery starts only when the previous one has reached the matrix, as
+  // the builder guarantees. The window runs from R to A, the flush is due in
+  // the first phase 5 after R, and A is BCAST_LATENCY clocks after that.
+  logic                recover;
+  logic                waiting_q;  // after R, flush not yet launched
+  logic                travel_q;  // flush launched, not yet at A
+  logic [TRAVEL_W-1:0] travel_count_q;
+  logic                window;
+  logic                window_last_q;  // window one clock ago, where a broadcast tag was taken
+  logic                at_a;
+
+  assign at_a = travel_q && travel_count_q == TRAVEL_W'(BCAST_LATENCY);
+  assign recover = rst_n && recover_request_i && !waiting_q && !travel_q;
+  assign window = recover || waiting_q || travel_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q      <= 1'b0;
+      travel_q       <= 1'b0;
+      travel_count_q <= '0;
+      window_last_q  <= 1'b0;
+    end else begin
+      window_last_q <= window;
+      if (bcast.flush) begin
+        waiting_q      <= 1'b0;
+        travel_q       <= 1'b1;
+        travel_count_q <= TRAVEL_W'(1);
+      end else begin
+        if (recover) waiting_q <= 1'b1;
+        if (at_a) travel_q <= 1'b0;
+        else if (travel_q) travel_count_q <= travel_count_q + 1'b1;
+      end
+    end
+  end
+
   // DESIGN UNDER PROOF
   logic                     desc_valid;
   event_desc_t              desc;
@@ -108,6 +147,7 @@ module omr_trigger_tag_harness
   logic        [L1ID_W-1:0] l1id;
   logic        [BCID_W-1:0] bcid;
   logic                     seu;
+  logic                     flush_ahead;
 
   omr_trigger_manager #(
       .NUM_TAGS   (NUM_TAGS),
@@ -131,6 +171,9 @@ module omr_trigger_tag_harness
       .desc_ready_i     (desc_ready_i),
       .release_valid_i  (release_valid),
       .release_tag_i    (release_pick_i),
+      .desc_count_o     (),
+      .recover_i        (recover),
+      .flush_ahead_o    (flush_ahead),
       .empty_event_o    (empty_event),
       .l1id_o           (l1id),
       .bcid_o           (bcid),
@@ -143,6 +186,9 @@ module omr_trigger_tag_harness
   // Issue slots are a crossing apart, so no other take falls in between.
   logic             exclusive_ok;
   logic             lowest_ok;
+  logic             held_ok;  // no tag taken from R to A
+  logic             launch_ok;  // flush in the first phase 5 after R, one clock long
+  logic             ahead_ok;
   logic [TAG_W-1:0] lowest_before;
   logic [TAG_W-1:0] lowest_now;
   logic             tag_check;  // a tag broadcast two clocks or more after reset
@@ -153,12 +199,18 @@ module omr_trigger_tag_harness
   assign exclusive_ok = !bcast.trig_valid
       || (32'(bcast.trig_tag) < NUM_TAGS && !allocated_q[bcast.trig_tag]);
   assign lowest_ok = !tag_check || (free_before_q != '0 && bcast.trig_tag == lowest_before);
+  assign held_ok = !(bcast.trig_valid && window_last_q);
+  assign launch_ok = bcast.flush == (waiting_q && phase == FLUSH_PHASE);
+  assign ahead_ok = flush_ahead == (travel_q && travel_count_q == TRAVEL_W'(BCAST_LATENCY - 1));
 
 `ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_n) begin
       assert (exclusive_ok);
       assert (lowest_ok);
+      assert (held_ok);
+      assert (launch_ok);
+      assert (ahead_ok);
     end
   end
 `else
@@ -167,6 +219,9 @@ module omr_trigger_tag_harness
               clk_i, rst_n)
   `OMR_ASSERT(a_lowest_free, tag_check |-> $past(allocated_q, 2) != '1, clk_i, rst_n)
   `OMR_ASSERT(a_lowest, tag_check |-> bcast.trig_tag == $past(lowest_now, 2), clk_i, rst_n)
+  `OMR_ASSERT(a_held, held_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_launch, launch_ok, clk_i, rst_n)
+  `OMR_ASSERT(a_ahead, ahead_ok, clk_i, rst_n)
 `endif
 
 endmodule

@@ -117,6 +117,7 @@ module omr_broadcast
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_check
     `OMR_ASSERT(a_foot_strobe, foot_o[column].bx_strobe == $past(bcast_i.bx_strobe, LATENCY), clk_i,
                 rst_ni)
+    `OMR_ASSERT(a_foot_flush, foot_o[column].flush == $past(bcast_i.flush, LATENCY), clk_i, rst_ni)
     `OMR_ASSERT(a_foot_trigger, foot_o[column].trig_valid == $past(bcast_i.trig_valid, LATENCY
                 ) && foot_o[column].trig_tag == $past(bcast_i.trig_tag, LATENCY), clk_i, rst_ni)
   end

@@ -94,6 +94,7 @@ module omr_column
       .rst_ni       (rst_n),
       .trig_valid_i (tap[ROW_HOPS-1].trig_valid),
       .trig_tag_i   (tap[ROW_HOPS-1].trig_tag),
+      .flush_i      (tap[ROW_HOPS-1].flush),
       .token_valid_o(head_valid),
       .token_word_o (head_word),
       .token_ready_i(head_ready),
@@ -217,9 +218,13 @@ module omr_column
   end
 
   `OMR_ASSERT(a_one_answer, $onehot0(answering), clk_i, rst_n)
-  `OMR_ASSERT(a_col_stable, col_valid_o && !col_ready_i |=> col_valid_o && $stable(col_word_o),
-              clk_i, rst_n)
+  // Every core and the head act on a flush one clock after it leaves the tap.
+  `OMR_ASSERT(a_col_stable, col_valid_o && !col_ready_i && !$past(tap[0].flush)
+                            |=> col_valid_o && $stable(col_word_o), clk_i, rst_n)
   `OMR_ASSERT(a_tap_strobe, tap[0].bx_strobe == $past(bcast_i.bx_strobe, ROW_HOPS), clk_i, rst_ni)
+  `OMR_ASSERT(a_tap_flush, tap[0].flush == $past(bcast_i.flush, ROW_HOPS)
+              && tap[ROW_HOPS-1].flush == tap[0].flush, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_empties, $past(bcast_i.flush, ROW_HOPS + 2) |-> !col_valid_o, clk_i, rst_n)
   `OMR_ASSERT_KNOWN(a_col_valid_known, col_valid_o, clk_i, rst_n)
 
 endmodule

@@ -10,6 +10,7 @@ module omr_column_head
     input  logic                  rst_ni,
     input  logic                  trig_valid_i,   // spine tap, registered here
     input  logic      [TAG_W-1:0] trig_tag_i,
+    input  logic                  flush_i,        // spine tap, registered here
     output logic                  token_valid_o,
     output col_word_t             token_word_o,
     input  logic                  token_ready_i,
@@ -59,6 +60,18 @@ module omr_column_head
   assign trigger_d    = '{valid: trig_valid_i, tag: trig_tag_i};
   assign trig_valid_q = trigger_q.valid;
   assign trig_tag_q   = trigger_q.tag;
+
+  // The flush bit is not triplicated. An upset of it empties the column, and
+  // the events it hits time out and are flushed again.
+  logic flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+    end
+  end
 
   // QUEUE POINTERS
   // A tag is written at once and matures after TOKEN_DELAY clocks, when the
@@ -124,6 +137,10 @@ module omr_column_head
     if (pop) begin
       state_d.read = advance(state_q.read);
     end
+    // A trigger that meets the flush goes with the queue, as in the regions.
+    if (flush_q) begin
+      state_d = '0;
+    end
   end
 
   // TAG STORAGE
@@ -158,8 +175,10 @@ module omr_column_head
   `OMR_ASSERT(a_no_overflow, !(push && full), clk_i, rst_n)
   `OMR_ASSERT(a_mature_behind_write, !state_q.line[LINE-1] || state_q.mature != state_q.write,
               clk_i, rst_n)
-  `OMR_ASSERT(a_token_stable, token_valid_o && !token_ready_i |=> token_valid_o && $stable
-                              (token_word_o), clk_i, rst_n)
+  `OMR_ASSERT(
+      a_token_stable, token_valid_o && !token_ready_i && !flush_q |=> token_valid_o && $stable
+                      (token_word_o), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_empties, flush_q |=> !token_valid_o && state_q == '0, clk_i, rst_n)
   `OMR_ASSERT_KNOWN(a_token_valid_known, token_valid_o, clk_i, rst_n)
 
 endmodule

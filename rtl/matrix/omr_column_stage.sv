@@ -6,6 +6,7 @@ module omr_column_stage
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  flush_i,        // watchdog recovery, empties both entries
     input  logic                  hold_i,         // this core holds a token
     // words from the core above
     input  logic                  up_valid_i,
@@ -63,6 +64,7 @@ module omr_column_stage
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
       .in_valid_i (skid_valid),
       .in_ready_o (skid_ready),
       .in_data_i  (skid_word),
@@ -82,8 +84,9 @@ module omr_column_stage
 
   `OMR_ASSERT(a_own_needs_hold, !own_valid_i || hold_i, clk_i, rst_ni)
   `OMR_ASSERT(a_take_needs_token, !token_take_i || token_valid_o, clk_i, rst_ni)
-  `OMR_ASSERT(a_up_stable, up_valid_i && !up_ready_o |=> up_valid_i && $stable(up_word_i), clk_i,
-              rst_ni)
+  `OMR_ASSERT(a_up_stable, up_valid_i && !up_ready_o && !flush_i |=> up_valid_i && $stable
+                           (up_word_i), clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_empties, flush_i |=> !down_valid_o, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_hold_known, hold_i, clk_i, rst_ni)
 
 endmodule

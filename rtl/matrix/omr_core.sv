@@ -138,6 +138,7 @@ module omr_core
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .core_row_i   (core_row_i),
+      .flush_i      (bcast_q.flush),
       .strobe_i     (bcast_q.bx_strobe),
       .trig_valid_i (bcast_q.trig_valid),
       .trig_tag_i   (bcast_q.trig_tag),
@@ -163,6 +164,7 @@ module omr_core
   omr_column_stage u_stage (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
+      .flush_i      (bcast_q.flush),
       .hold_i       (hold),
       .up_valid_i   (up_valid_i),
       .up_word_i    (up_word_i),
@@ -255,6 +257,7 @@ module omr_core
 
   `OMR_ASSERT_INIT(a_region_geometry, REGIONS == (CORE_SIZE / 2) * (CORE_SIZE / 2))
   `OMR_ASSERT(a_lost_no_wrap, 32'(lost_i) + 32'(core_lost_q) < (32'(1) << LOSS_W), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_clears, bcast_q.flush |=> !down_valid_o && region_tagged == '0, clk_i, rst_n)
   `OMR_ASSERT_KNOWN(a_down_valid_known, down_valid_o, clk_i, rst_n)
 
 endmodule

@@ -7,6 +7,7 @@ module omr_core_readout
     input  logic                                                               clk_i,
     input  logic                                                               rst_ni,
     input  logic      [           ROW_W-1:0]                                   core_row_i,
+    input  logic                                                               flush_i,
     input  logic                                                               strobe_i,
     input  logic                                                               trig_valid_i,
     input  logic      [           TAG_W-1:0]                                   trig_tag_i,
@@ -118,12 +119,15 @@ module omr_core_readout
   assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;
 
   // TOKEN HAND-OVER
-  // A core may pass one token and take the next on the same clock.
+  // A core may pass one token and take the next on the same clock. A flush
+  // drops the token and any read under way.
   assign token_take_o = token_valid_i && (!state_q.hold || finish);
 
   always_comb begin
     state_d = state_q;
-    if (token_take_o) begin
+    if (flush_i) begin
+      state_d = '0;
+    end else if (token_take_o) begin
       state_d.hold = 1'b1;
       state_d.tag  = token_tag_i;
       state_d.done = '0;
@@ -136,7 +140,7 @@ module omr_core_readout
 
   always_comb begin
     wait_d = wait_q;
-    if (!state_q.hold || emit_record || token_take_o) begin
+    if (!state_q.hold || emit_record || token_take_o || flush_i) begin
       wait_d = '0;
     end else if (any_pending && !target_readable && strobe_i && !stale_due) begin
       wait_d = wait_q + 1'b1;
@@ -155,8 +159,11 @@ module omr_core_readout
   `OMR_ASSERT(a_read_one, $onehot0(read_o), clk_i, rst_ni)
   `OMR_ASSERT(a_read_tagged, (read_o & ~tagged_i) == '0, clk_i, rst_ni)
   `OMR_ASSERT(a_wait_range, wait_q <= WAIT_W'(STALE_WAIT), clk_i, rst_ni)
-  `OMR_ASSERT(a_own_stable_token, own_valid_o && own_word_o.token && !own_ready_i |=> own_valid_o,
-              clk_i, rst_ni)
+  `OMR_ASSERT(a_own_stable_token,
+              own_valid_o && own_word_o.token && !own_ready_i && !flush_i |=> own_valid_o, clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_flush_drops_token, flush_i |=> !hold_o && !own_valid_o && wait_q == '0, clk_i,
+              rst_ni)
   `OMR_ASSERT_KNOWN(a_take_known, token_take_o, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

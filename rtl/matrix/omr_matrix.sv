@@ -162,6 +162,8 @@ module omr_matrix
 
   `OMR_ASSERT_INIT(a_edge_fits, EDGE_LATENCY >= (RIGHT_COLS + SPAN - 1) / SPAN)
   `OMR_ASSERT(a_one_answer, $onehot0(answering), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_empties, $past(bcast_i.flush, BCAST_LATENCY + 1) |-> col_valid_o == '0,
+              clk_i, rst_n)
   `OMR_ASSERT_KNOWN(a_rsp_valid_known, pixcfg_rsp_o.valid, clk_i, rst_n)
 
 endmodule

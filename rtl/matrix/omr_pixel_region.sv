@@ -139,9 +139,11 @@ module omr_pixel_region
   logic [BUFFER_DEPTH-1:0] expire_hit;
 
   // A trigger beats an expiry of the same entry on one clock, to avoid dropping a triggered crossing.
+  // A trigger that meets a flush is ignored, as the column head drops its token.
   always_comb begin
     for (int e = 0; e < BUFFER_DEPTH; e++) begin
-      trigger_hit[e] = bcast_i.trig_valid && waiting[e] && (entry_q[e].stamp == bcast_i.trig_stamp);
+      trigger_hit[e] = bcast_i.trig_valid && !bcast_i.flush && waiting[e] &&
+          (entry_q[e].stamp == bcast_i.trig_stamp);
       expire_hit[e] = bcast_i.expire_valid && waiting[e] &&
           (entry_q[e].stamp == bcast_i.expire_stamp) && !trigger_hit[e];
     end
@@ -200,9 +202,13 @@ module omr_pixel_region
   end
 
   // RELEASE
+  // A flush releases every triggered entry without a record. Waiting entries
+  // keep their hits, codes and links.
+  logic [BUFFER_DEPTH-1:0] flushed;
   logic [BUFFER_DEPTH-1:0] release_now;
 
-  assign release_now = expire_hit | read_release | emptied;
+  assign flushed = bcast_i.flush ? triggered : '0;
+  assign release_now = expire_hit | read_release | emptied | flushed;
 
   // ALLOCATION
   logic [BUFFER_DEPTH-1:0] free;
@@ -381,6 +387,10 @@ module omr_pixel_region
   `OMR_ASSERT(a_move_into_held_entry, !move_misplaced, clk_i, rst_ni)
   `OMR_ASSERT(a_one_trigger_match, $onehot0(trigger_hit), clk_i, rst_ni)
   `OMR_ASSERT(a_one_expiry, $onehot0(expire_hit), clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_releases, bcast_i.flush |=> triggered == '0 && !tagged_o && !match_o, clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_flush_keeps_waiting, bcast_i.flush |=> ($past(waiting & ~expire_hit & ~emptied)
+                                     & ~waiting) == '0, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_outputs_known, {tagged_o, readable_o, lost_o, match_o}, clk_i, rst_ni)
 
   // COVER POINTS

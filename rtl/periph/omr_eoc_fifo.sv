@@ -8,6 +8,7 @@ module omr_eoc_fifo
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
+    input  logic       flush_i,       // watchdog recovery, empties the buffer
     input  logic       col_valid_i,
     input  col_word_t  col_word_i,
     output logic       col_ready_o,
@@ -113,6 +114,8 @@ module omr_eoc_fifo
     end
   end
 
+  // A flush wins over a word moving on the same edge, on either side. The
+  // matrix and the merge tree drop theirs on that edge too.
   always_comb begin
     state_d           = state_q;
     state_d.fill      = fill_d;
@@ -123,6 +126,9 @@ module omr_eoc_fifo
     end
     if (pop) begin
       state_d.read_ptr = read_ptr_q + (pair ? PTR_W'(2) : PTR_W'(1));
+    end
+    if (flush_i) begin
+      state_d = '0;
     end
   end
 
@@ -176,14 +182,22 @@ module omr_eoc_fifo
   assign col_waits  = col_valid_i && !col_ready_o;
   assign beat_waits = beat_valid_o && !beat_ready_i;
 
+  // The flush ends every transfer in progress, so the hold rules skip it.
   `OMR_ASSERT(a_fill_range, fill_q <= FILL_W'(DEPTH), clk_i, rst_ni)
-  `OMR_ASSERT(a_col_stable, col_waits |=> col_valid_i && $stable(col_word_i), clk_i, rst_ni)
-  `OMR_ASSERT(a_beat_held, beat_waits |=> beat_valid_o && $stable(beat_o.valid), clk_i, rst_ni)
-  `OMR_ASSERT(a_beat_first, beat_waits |=> $stable(beat_o.word[0]), clk_i, rst_ni)
-  `OMR_ASSERT(a_beat_second, beat_waits && pair |=> $stable(beat_o.word[1]), clk_i, rst_ni)
+  `OMR_ASSERT(a_col_stable, col_waits && !flush_i |=> col_valid_i && $stable(col_word_i), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_beat_held, beat_waits && !flush_i |=> beat_valid_o && $stable(beat_o.valid), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_beat_first, beat_waits && !flush_i |=> $stable(beat_o.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_beat_second, beat_waits && pair && !flush_i |=> $stable(beat_o.word[1]), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_flush_empties, flush_i |=> !beat_valid_o && col_ready_o, clk_i, rst_ni)
   `OMR_ASSERT(a_token_last, !(pair && first_word.token), clk_i, rst_ni)
   `OMR_ASSERT(a_pair_filled, !(beat_valid_o && pair) || fill_q >= FILL_W'(2), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_col_valid_known, col_valid_i, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_beat_ready_known, beat_ready_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_flush_known, flush_i, clk_i, rst_ni)
+  `OMR_COVER(c_flush_full, flush_i && !col_ready_o, clk_i, rst_ni)
+  `OMR_COVER(c_flush_held, flush_i && held_q, clk_i, rst_ni)
 
 endmodule

@@ -4,29 +4,33 @@
 module omr_event_builder
   import omr_pkg::*;
 #(
-    parameter int unsigned NUM_TAGS = 32
+    parameter  int unsigned NUM_TAGS     = 32,
+    localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      bx_strobe_i,
-    input  logic                      desc_valid_i,
-    input  event_desc_t               desc_i,
-    input  logic                      desc_coalesced_i,  // run entry, possibly of one event
-    output logic                      desc_ready_o,
-    input  logic                      root_valid_i,
-    input  tree_beat_t                root_i,
-    output logic                      root_ready_o,
-    output logic                      evt_valid_o,
-    output evt_beat_t                 evt_o,
-    input  logic                      evt_ready_i,
-    output logic                      release_valid_o,
-    output logic        [  TAG_W-1:0] release_tag_o,
-    input  logic        [COUNT_W-1:0] event_limit_i,
-    input  logic        [       15:0] watchdog_limit_i,
-    output logic                      truncated_o,
-    output logic                      duplicate_o,
-    output logic                      watchdog_o,
-    output logic                      seu_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           bx_strobe_i,
+    input  logic                           desc_valid_i,
+    input  event_desc_t                    desc_i,
+    input  logic                           desc_coalesced_i,  // run entry, possibly of one event
+    output logic                           desc_ready_o,
+    input  logic        [FIFO_COUNT_W-1:0] desc_count_i,      // event-order FIFO fill
+    input  logic                           root_valid_i,
+    input  tree_beat_t                     root_i,
+    output logic                           root_ready_o,
+    output logic                           evt_valid_o,
+    output evt_beat_t                      evt_o,
+    input  logic                           evt_ready_i,
+    output logic                           release_valid_o,
+    output logic        [       TAG_W-1:0] release_tag_o,
+    output logic                           recover_o,         // recovery starts, at R
+    input  logic                           flush_i,           // readout flushed, at A
+    input  logic        [     COUNT_W-1:0] event_limit_i,
+    input  logic        [            15:0] watchdog_limit_i,
+    output logic                           truncated_o,
+    output logic                           duplicate_o,
+    output logic                           watchdog_o,
+    output logic                           seu_o
 );
 
   `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 1 && NUM_TAGS <= MAX_TAGS)
@@ -56,7 +60,14 @@ module omr_event_builder
   typedef struct packed {
     logic [15:0] crossings;
     logic        stalled;    // output held back in this crossing
+    logic        expired;    // count has reached the limit
   } watchdog_t;
+
+  typedef struct packed {
+    logic                    start;       // high in R
+    logic                    dropping;    // root beats dropped until the flush
+    logic [FIFO_COUNT_W-1:0] flush_left;  // descriptors held at R still to close
+  } recovery_t;
 
   typedef struct packed {
     logic [COL_W-1:0]    column;
@@ -73,7 +84,9 @@ module omr_event_builder
   evt_trailer_t       trailer_d;
   watchdog_t          watchdog_q;
   watchdog_t          watchdog_d;
-  logic         [4:0] corrected;
+  recovery_t          recovery_q;
+  recovery_t          recovery_d;
+  logic         [5:0] corrected;
 
   omr_tmr_reg #(
       .WIDTH($bits(control_t))
@@ -119,6 +132,17 @@ module omr_event_builder
       .corrected_o(corrected[3])
   );
 
+  omr_tmr_reg #(
+      .WIDTH($bits(recovery_t))
+  ) u_recovery_tmr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (recovery_d),
+      .q_o        (recovery_q),
+      .corrected_o(corrected[5])
+  );
+
   assign seu_o = |corrected;
 
   // DESCRIPTOR DATA
@@ -128,12 +152,14 @@ module omr_event_builder
   logic                  take_desc;
   logic                  desc_run;
   logic [    L1ID_W-1:0] desc_remaining;  // events of a run after its first
+  logic                  flushing;
 
   // Only an empty descriptor carries a run. The coalesced input marks a run
   // entry, which can hold a single event.
   assign desc_run = desc_i.empty && (desc_coalesced_i || (desc_i.run_count > L1ID_W'(1)));
   assign desc_remaining = (desc_run && desc_i.run_count > L1ID_W'(1)) ?
       desc_i.run_count - 1'b1 : '0;
+  assign flushing = (recovery_q.flush_left != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,12 +174,17 @@ module omr_event_builder
   end
 
   // ROOT BEAT DECODE
+  // A word with another tag never enters the event. It ends the event, and
+  // so does anything behind it in the beat.
   tree_word_t  word0;
   tree_word_t  word1;
   record_key_t key0;
   record_key_t key1;
   record_key_t prev_key_q;
   logic        prev_valid_q;
+  logic        foreign0;
+  logic        foreign1;
+  logic        foreign;
   logic        record0;
   logic        record1;
   logic        token;
@@ -166,16 +197,19 @@ module omr_event_builder
   logic        emit0;
   logic        emit1;
   logic        beat_stale;
-  logic        beat_tag_error;
 
   assign word0 = root_i.word[0];
   assign word1 = root_i.word[1];
   assign key0 = '{column: word0.column, core_row: word0.core_row, region: word0.region};
   assign key1 = '{column: word1.column, core_row: word1.core_row, region: word1.region};
 
-  assign record0 = root_i.valid[0] && !word0.token;
-  assign record1 = root_i.valid[1] && !word1.token;
-  assign token = (root_i.valid[0] && word0.token) || (root_i.valid[1] && word1.token);
+  assign foreign0 = root_i.valid[0] && (word0.tag != control_q.tag);
+  assign foreign1 = root_i.valid[1] && (word1.tag != control_q.tag);
+  assign foreign = foreign0 || foreign1;
+
+  assign record0 = root_i.valid[0] && !word0.token && !foreign0;
+  assign record1 = root_i.valid[1] && !word1.token && !foreign;
+  assign token = !foreign && ((root_i.valid[0] && word0.token) || (root_i.valid[1] && word1.token));
 
   // DUPLICATES AND SIZE LIMIT
   // Slot 1 holds a record only behind a record in slot 0, so its one compare
@@ -192,8 +226,6 @@ module omr_event_builder
   assign emit1 = keep1 && (keep0 ? room_two : room_one);
 
   assign beat_stale = (record0 && word0.stale) || (record1 && word1.stale);
-  assign beat_tag_error = (root_i.valid[0] && (word0.tag != control_q.tag))
-      || (root_i.valid[1] && (word1.tag != control_q.tag));
 
   pix_record_t slot0;
   pix_record_t slot1;
@@ -218,7 +250,9 @@ module omr_event_builder
   logic                  push_ready;
   evt_beat_t             push_beat;
   logic                  take_root;
-  logic                  timeout_fire;
+  logic                  take_event_root;
+  logic                  end_event;  // the open event times out here
+  logic                  flush_desc;  // tagged descriptor held at R
   logic      [COUNT_W:0] count_sum;
   logic                  duplicate_d;
   logic                  truncated_d;
@@ -226,8 +260,14 @@ module omr_event_builder
 
   assign desc_ready_o = (control_q.state == S_IDLE) && push_ready;
   assign take_desc = desc_valid_i && desc_ready_o;
-  assign root_ready_o = (control_q.state == S_RECORDS) && push_ready && !control_q.dup_pending;
+  assign flush_desc = take_desc && flushing && !desc_i.empty;
+
+  // From R to A every root beat is taken and dropped. An event whose
+  // watchdog has expired takes no further beat.
+  assign root_ready_o = recovery_q.dropping || ((control_q.state == S_RECORDS) && push_ready
+      && !control_q.dup_pending && !watchdog_q.expired);
   assign take_root = root_valid_i && root_ready_o;
+  assign take_event_root = take_root && !recovery_q.dropping;
 
   assign count_sum = {1'b0, trailer_q.count} + (COUNT_W + 1)'(emit0) + (COUNT_W + 1)'(emit1);
 
@@ -240,6 +280,7 @@ module omr_event_builder
     duplicate_d     = 1'b0;
     truncated_d     = 1'b0;
     release_valid_d = 1'b0;
+    end_event       = 1'b0;
 
     unique case (control_q.state)
       S_IDLE: begin
@@ -252,7 +293,7 @@ module omr_event_builder
           push_beat.header.position    = desc_i.position;
           push_beat.header.empty       = desc_i.empty;
           push_beat.header.coalesced   = desc_run;
-          control_d.state              = desc_i.empty ? S_TRAILER : S_RECORDS;
+          control_d.state              = (desc_i.empty || flushing) ? S_TRAILER : S_RECORDS;
           control_d.has_tag            = !desc_i.empty;
           control_d.coalesced          = desc_run;
           control_d.tag                = desc_i.tag;
@@ -260,6 +301,7 @@ module omr_event_builder
           run_d.l1id                   = desc_i.l1id;
           run_d.remaining              = desc_remaining;
           trailer_d                    = '0;
+          trailer_d.timeout            = flush_desc;
         end
       end
 
@@ -281,7 +323,7 @@ module omr_event_builder
         if (control_q.dup_pending) begin
           duplicate_d           = 1'b1;
           control_d.dup_pending = 1'b0;
-        end else if (take_root) begin
+        end else if (take_event_root) begin
           push_valid     = emit0 || emit1;
           push_beat.kind = EVT_RECORDS;
           if (emit0) begin
@@ -306,14 +348,18 @@ module omr_event_builder
           if (beat_stale) begin
             trailer_d.stale = 1'b1;
           end
-          if (beat_tag_error) begin
+          if (foreign) begin
             trailer_d.tag_error = 1'b1;
-          end
-          if (token) begin
+            end_event           = 1'b1;
+          end else if (token) begin
             control_d.state = S_TRAILER;
           end
         end
-        if (timeout_fire) begin
+        if (watchdog_q.expired) begin
+          end_event = 1'b1;
+        end
+        if (end_event) begin
+          control_d.state   = S_TRAILER;
           trailer_d.timeout = 1'b1;
         end
       end
@@ -349,7 +395,7 @@ module omr_event_builder
       prev_key_q   <= '0;
     end else if (take_desc) begin
       prev_valid_q <= 1'b0;
-    end else if (take_root && record0) begin
+    end else if (take_event_root && record0) begin
       prev_valid_q <= 1'b1;
       prev_key_q   <= record1 ? key1 : key0;
     end
@@ -357,16 +403,18 @@ module omr_event_builder
 
   // WATCHDOG
   // Crossings with the output held back in any clock do not count. Only
-  // tagged events wait on the matrix, so only they can time out.
+  // tagged events wait on the matrix, so only they can time out. The limit
+  // compare is registered, so the event ends one clock after its count
+  // reaches the limit.
   logic crossing_counted;
 
   assign crossing_counted = bx_strobe_i && evt_ready_i && !watchdog_q.stalled;
-  assign timeout_fire = (control_q.state == S_RECORDS) && (watchdog_limit_i != '0)
-      && !trailer_q.timeout && (watchdog_q.crossings >= watchdog_limit_i);
 
   always_comb begin
-    watchdog_d.stalled   = bx_strobe_i ? 1'b0 : (watchdog_q.stalled || !evt_ready_i);
+    watchdog_d.stalled = bx_strobe_i ? 1'b0 : (watchdog_q.stalled || !evt_ready_i);
     watchdog_d.crossings = watchdog_q.crossings;
+    watchdog_d.expired   = !take_desc && (control_q.state == S_RECORDS)
+        && (watchdog_limit_i != '0) && (watchdog_q.crossings >= watchdog_limit_i);
     if (take_desc) begin
       watchdog_d.crossings = '0;
     end else if ((control_q.state == S_RECORDS) && crossing_counted
@@ -374,6 +422,23 @@ module omr_event_builder
       watchdog_d.crossings = watchdog_q.crossings + 1'b1;
     end
   end
+
+  // WATCHDOG RECOVERY
+  // The decision is registered before it leaves for the trigger manager, so
+  // R is the clock after the event ended. The fill seen in R counts every
+  // descriptor pushed up to the last tag the pool granted.
+  always_comb begin
+    recovery_d.start    = end_event;
+    recovery_d.dropping = (end_event || recovery_q.dropping) && !flush_i;
+    recovery_d.flush_left = recovery_q.flush_left;
+    if (recovery_q.start) begin
+      recovery_d.flush_left = desc_count_i;
+    end else if (take_desc && flushing) begin
+      recovery_d.flush_left = recovery_q.flush_left - 1'b1;
+    end
+  end
+
+  assign recover_o = recovery_q.start;
 
   // PULSES AND RELEASE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,7 +449,7 @@ module omr_event_builder
     end else begin
       duplicate_o <= duplicate_d;
       truncated_o <= truncated_d;
-      watchdog_o  <= timeout_fire;
+      watchdog_o  <= end_event || flush_desc;
     end
   end
 
@@ -432,10 +497,12 @@ module omr_event_builder
   logic desc_waits;
   logic root_waits;
   logic emitted;
+  logic records_pushed;
 
   assign desc_waits = desc_valid_i && !desc_ready_o;
   assign root_waits = root_valid_i && !root_ready_o;
-  assign emitted = take_root && (emit0 || emit1);
+  assign emitted = take_event_root && (emit0 || emit1);
+  assign records_pushed = push_valid && (push_beat.kind == EVT_RECORDS);
 
   `OMR_ASSERT(a_desc_stable, desc_waits |=> desc_valid_i && $stable(desc_i), clk_i, rst_ni)
   `OMR_ASSERT(a_desc_single, !desc_valid_i || desc_i.empty || desc_i.run_count == 1, clk_i, rst_ni)
@@ -450,15 +517,36 @@ module omr_event_builder
               clk_i, rst_ni)
   `OMR_ASSERT(a_limit_kept, !emitted || event_limit_i == '0 || count_sum <= {1'b0, event_limit_i},
               clk_i, rst_ni)
-  `OMR_ASSERT(a_count_no_carry, !take_root || !count_sum[COUNT_W], clk_i, rst_ni)
+  `OMR_ASSERT(a_count_no_carry, !take_event_root || !count_sum[COUNT_W], clk_i, rst_ni)
   `OMR_ASSERT(a_release_tag, !release_valid_o || 32'(release_tag_o) < NUM_TAGS, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_state_known, control_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_evt_ready_known, evt_ready_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_flush_known, flush_i, clk_i, rst_ni)
+
+  // RECOVERY CHECKS
+  // The flush reaches the readout in the first phase 5 after R plus the
+  // broadcast latency, so between 9 and 16 clocks after R.
+  `OMR_ASSERT(a_recover_pulse, recover_o |=> !recover_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_pulse, flush_i |=> !flush_i, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_expected, flush_i |-> recovery_q.dropping && !recover_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_arrives, recover_o |-> ##[BCAST_LATENCY+1:BCAST_LATENCY+PHASES] flush_i,
+              clk_i, rst_ni)
+  `OMR_ASSERT(a_decide_once, end_event |-> !recovery_q.dropping && !flushing, clk_i, rst_ni)
+  `OMR_ASSERT(a_count_at_r, recover_o |-> !take_desc && control_q.state == S_TRAILER, clk_i, rst_ni)
+  `OMR_ASSERT(a_drop_window, recovery_q.dropping |-> root_ready_o && !records_pushed, clk_i, rst_ni)
+  `OMR_ASSERT(a_drop_no_event, recovery_q.dropping |-> control_q.state != S_RECORDS, clk_i, rst_ni)
+  `OMR_ASSERT(a_held_no_wait, flushing |-> control_q.state != S_RECORDS, clk_i, rst_ni)
+  `OMR_ASSERT(a_held_closes, flush_desc |=> control_q.state == S_TRAILER && trailer_q.timeout,
+              clk_i, rst_ni)
 
   // COVER POINTS
   `OMR_COVER(c_truncated, truncated_o, clk_i, rst_ni)
   `OMR_COVER(c_duplicate, duplicate_o, clk_i, rst_ni)
   `OMR_COVER(c_watchdog, watchdog_o, clk_i, rst_ni)
-  `OMR_COVER(c_tag_error, take_root && beat_tag_error, clk_i, rst_ni)
+  `OMR_COVER(c_expired, watchdog_q.expired && control_q.state == S_RECORDS, clk_i, rst_ni)
+  `OMR_COVER(c_tag_error, take_event_root && foreign, clk_i, rst_ni)
+  `OMR_COVER(c_foreign_second, take_event_root && !foreign0 && foreign1, clk_i, rst_ni)
+  `OMR_COVER(c_flush_held_back, recovery_q.dropping && !evt_ready_i, clk_i, rst_ni)
+  `OMR_COVER(c_flushed_run, take_desc && flushing && desc_run, clk_i, rst_ni)
 
 endmodule

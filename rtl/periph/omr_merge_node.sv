@@ -6,6 +6,7 @@ module omr_merge_node
 (
     input  logic       clk_i,
     input  logic       rst_ni,
+    input  logic       flush_i,        // watchdog recovery, empties the node
     input  logic       left_valid_i,
     input  tree_beat_t left_i,
     output logic       left_ready_o,
@@ -15,7 +16,7 @@ module omr_merge_node
     output logic       out_valid_o,
     output tree_beat_t out_o,
     input  logic       out_ready_i,
-    output logic       seu_o           // a phase, valid or token copy corrected
+    output logic       seu_o           // a phase, valid, token or tag copy corrected
 );
 
   // BEAT DECODE
@@ -66,14 +67,20 @@ module omr_merge_node
       push_beat     = right_i;
       right_phase_d = !right_token;
     end
+    if (flush_i) begin
+      right_phase_d = 1'b0;
+    end
   end
 
   // TRIPLICATED CONTROL
-  // The tags in the tree are never compared here, so only the phase, the beat
-  // valid bits and the token flags are triplicated.
+  // The phase, the beat valid bits, the token flags and the tags are
+  // triplicated. No node compares the tags, but the builder ends an event on
+  // a tag that differs, so an upset there would cost a recovery. The tags
+  // are placed above the flags, so the flag bits keep their places.
   typedef struct packed {
-    logic [1:0] valid;
-    logic [1:0] token;
+    logic [1:0][TAG_W-1:0] tag;
+    logic [1:0]            valid;
+    logic [1:0]            token;
   } guard_t;
 
   guard_t           push_guard;
@@ -94,6 +101,7 @@ module omr_merge_node
 
   // OUTPUT REGISTER
   assign push_guard = '{
+          tag: {push_beat.word[1].tag, push_beat.word[0].tag},
           valid: push_beat.valid,
           token: {push_beat.word[1].token, push_beat.word[0].token}
       };
@@ -104,6 +112,7 @@ module omr_merge_node
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .clear_i    (flush_i),
       .in_valid_i (push_valid),
       .in_ready_o (push_ready),
       .in_data_i  (push_beat),
@@ -120,6 +129,8 @@ module omr_merge_node
     out_o.valid         = out_guard.valid;
     out_o.word[0].token = out_guard.token[0];
     out_o.word[1].token = out_guard.token[1];
+    out_o.word[0].tag   = out_guard.tag[0];
+    out_o.word[1].tag   = out_guard.tag[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,15 +152,23 @@ module omr_merge_node
   assign left_waits  = left_valid_i && !left_ready_o;
   assign right_waits = right_valid_i && !right_ready_o;
 
-  `OMR_ASSERT(a_left_held, left_waits |=> left_valid_i && $stable(left_i.valid), clk_i, rst_ni)
-  `OMR_ASSERT(a_left_stable, left_waits |=> $stable(left_i.word[0]), clk_i, rst_ni)
-  `OMR_ASSERT(a_right_held, right_waits |=> right_valid_i && $stable(right_i.valid), clk_i, rst_ni)
-  `OMR_ASSERT(a_right_stable, right_waits |=> $stable(right_i.word[0]), clk_i, rst_ni)
+  // The flush ends every transfer in progress, so the hold rules skip it.
+  `OMR_ASSERT(a_left_held, left_waits && !flush_i |=> left_valid_i && $stable(left_i.valid), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_left_stable, left_waits && !flush_i |=> $stable(left_i.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_right_held, right_waits && !flush_i |=> right_valid_i && $stable(right_i.valid),
+              clk_i, rst_ni)
+  `OMR_ASSERT(a_right_stable, right_waits && !flush_i |=> $stable(right_i.word[0]), clk_i, rst_ni)
   `OMR_ASSERT(a_left_shape, !left_valid_i || well_formed(left_i), clk_i, rst_ni)
   `OMR_ASSERT(a_right_shape, !right_valid_i || well_formed(right_i), clk_i, rst_ni)
   `OMR_ASSERT(a_push_shape, !push_valid || well_formed(push_beat), clk_i, rst_ni)
   `OMR_ASSERT(a_out_shape, !out_valid_o || well_formed(out_o), clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_empties, flush_i |=> !out_valid_o && !right_phase_q && push_ready, clk_i,
+              rst_ni)
   `OMR_ASSERT_KNOWN(a_phase_known, right_phase_q, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_ready_known, out_ready_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_flush_known, flush_i, clk_i, rst_ni)
+  `OMR_COVER(c_flush_full, flush_i && !push_ready, clk_i, rst_ni)
+  `OMR_COVER(c_flush_right_phase, flush_i && right_phase_q, clk_i, rst_ni)
 
 endmodule

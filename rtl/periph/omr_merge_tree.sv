@@ -8,6 +8,7 @@ module omr_merge_tree
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic       [CORE_COLS-1:0] flush_i,       // watchdog recovery, by column
     input  logic       [CORE_COLS-1:0] leaf_valid_i,
     input  tree_beat_t [CORE_COLS-1:0] leaf_i,
     output logic       [CORE_COLS-1:0] leaf_ready_o,
@@ -65,11 +66,13 @@ module omr_merge_tree
       localparam int unsigned LEFT = IN_BASE + 2 * index;
       localparam int unsigned RIGHT = LEFT + 1;
       localparam int unsigned OUT = OUT_BASE + index;
+      localparam int unsigned FIRST_COLUMN = (2 * index) << level;  // flush copy of the node
 
       if (2 * index + 1 < INPUTS) begin : g_node
         omr_merge_node u_node (
             .clk_i        (clk_i),
             .rst_ni       (rst_ni),
+            .flush_i      (flush_i[FIRST_COLUMN]),
             .left_valid_i (link_valid[LEFT]),
             .left_i       (link_beat[LEFT]),
             .left_ready_o (link_ready[LEFT]),
@@ -118,8 +121,11 @@ module omr_merge_tree
 
   assign root_waits = root_valid_o && !root_ready_i;
 
-  `OMR_ASSERT(a_root_held, root_waits |=> root_valid_o && $stable(root_o.valid), clk_i, rst_ni)
-  `OMR_ASSERT(a_root_stable, root_waits |=> $stable(root_o.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_root_held, root_waits && !flush_i[0] |=> root_valid_o && $stable(root_o.valid),
+              clk_i, rst_ni)
+  `OMR_ASSERT(a_root_stable, root_waits && !flush_i[0] |=> $stable(root_o.word[0]), clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_together, flush_i == '0 || flush_i == '1, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_empties, flush_i[0] |=> !root_valid_o, clk_i, rst_ni)
   `OMR_ASSERT(a_root_shape,
               !root_valid_o || (root_o.valid[0] && !(root_o.word[0].token && root_o.valid[1])),
               clk_i, rst_ni)

@@ -9,6 +9,7 @@ module omr_tag_pool
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic             take_i,           // allocate free_tag_o
+    input  logic             hold_i,           // offer no tag
     input  logic             release_valid_i,
     input  logic [TAG_W-1:0] release_tag_i,
     output logic             free_valid_o,
@@ -106,12 +107,14 @@ module omr_tag_pool
       .corrected_o(candidate_corrected)
   );
 
-  assign free_valid_o = candidate_q.valid;
+  // The hold gates only the offer, so releases and the search go on under it.
+  assign free_valid_o = candidate_q.valid && !hold_i;
   assign free_tag_o   = candidate_q.tag;
   assign seu_o        = free_corrected || candidate_corrected;
 
   // CHECKS
   `OMR_ASSERT(a_take_needs_tag, take_i |-> free_valid_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_no_take_held, hold_i |-> !take_i, clk_i, rst_ni)
   `OMR_ASSERT(a_take_spacing, take_i |=> !take_i, clk_i, rst_ni)
   `OMR_ASSERT(a_candidate_free, free_valid_o && !$past(take_i)
                                 |-> free_padded[free_tag_o[LEVELS-1:0]], clk_i, rst_ni)
@@ -119,6 +122,7 @@ module omr_tag_pool
   `OMR_ASSERT(a_release_in_flight, release_valid_i |-> !free_padded[release_tag_i[LEVELS-1:0]],
               clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_take_known, take_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_hold_known, hold_i, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_release_known, release_valid_i, clk_i, rst_ni)
 
 endmodule

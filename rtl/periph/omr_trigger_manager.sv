@@ -4,31 +4,35 @@
 module omr_trigger_manager
   import omr_pkg::*;
 #(
-    parameter int unsigned NUM_TAGS    = 32,
-    parameter int unsigned MAX_LATENCY = 500
+    parameter  int unsigned NUM_TAGS     = 32,
+    parameter  int unsigned MAX_LATENCY  = 500,
+    localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1)
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    output logic        [   PHASE_W-1:0] phase_o,
-    output logic                         bx_strobe_o,
-    output logic                         bx_clk_o,
-    input  logic                         trigger_valid_i,
-    input  logic        [ PATTERN_W-1:0] trigger_pattern_i,
-    input  logic        [TRIG_TAG_W-1:0] trigger_tag_i,
-    input  logic                         ecr_i,
-    input  logic                         bcr_i,
-    input  logic        [ LATENCY_W-1:0] latency_i,
-    output bcast_t                       bcast_o,
-    output logic                         desc_valid_o,
-    output event_desc_t                  desc_o,
-    output logic                         desc_coalesced_o,
-    input  logic                         desc_ready_i,
-    input  logic                         release_valid_i,
-    input  logic        [     TAG_W-1:0] release_tag_i,
-    output logic                         empty_event_o,
-    output logic        [    L1ID_W-1:0] l1id_o,
-    output logic        [    BCID_W-1:0] bcid_o,
-    output logic                         seu_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    output logic        [     PHASE_W-1:0] phase_o,
+    output logic                           bx_strobe_o,
+    output logic                           bx_clk_o,
+    input  logic                           trigger_valid_i,
+    input  logic        [   PATTERN_W-1:0] trigger_pattern_i,
+    input  logic        [  TRIG_TAG_W-1:0] trigger_tag_i,
+    input  logic                           ecr_i,
+    input  logic                           bcr_i,
+    input  logic        [   LATENCY_W-1:0] latency_i,
+    output bcast_t                         bcast_o,
+    output logic                           desc_valid_o,
+    output event_desc_t                    desc_o,
+    output logic                           desc_coalesced_o,
+    input  logic                           desc_ready_i,
+    input  logic                           release_valid_i,
+    input  logic        [       TAG_W-1:0] release_tag_i,
+    output logic        [FIFO_COUNT_W-1:0] desc_count_o,
+    input  logic                           recover_i,          // recovery starts, at R
+    output logic                           flush_ahead_o,      // the clock before A
+    output logic                           empty_event_o,
+    output logic        [      L1ID_W-1:0] l1id_o,
+    output logic        [      BCID_W-1:0] bcid_o,
+    output logic                           seu_o
 );
 
   // Command pulses arrive in phase 1 of the third crossing after the frame's
@@ -37,9 +41,9 @@ module omr_trigger_manager
   localparam logic [PHASE_W-1:0] PULSE_PHASE = PHASE_W'(DECODE_DELAY - 1);
   localparam logic [PHASE_W-1:0] ISSUE_PHASE = PULSE_PHASE + 1'b1;
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
-  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int unsigned RUN_RESERVE = 8;  // entries kept for run entries
   localparam int unsigned RUN_THRESHOLD = EVENT_FIFO_DEPTH - RUN_RESERVE;
+  localparam logic [PHASE_W-1:0] FLUSH_PHASE = PHASE_W'(5);
 
   `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 8 && NUM_TAGS <= MAX_TAGS)
   `OMR_ASSERT_INIT(a_max_latency, MAX_LATENCY >= MIN_LATENCY && MAX_LATENCY <= MAX_LATENCY_LIMIT)
@@ -77,8 +81,14 @@ module omr_trigger_manager
     logic               trig_valid;
     logic [STAMP_W-1:0] trig_stamp;
     logic [TAG_W-1:0]   trig_tag;
+    logic               flush;
     logic               empty_event;
   } out_t;
+
+  typedef struct packed {
+    logic                     pending;  // flush waits for its launch phase
+    logic [BCAST_LATENCY-1:0] travel;   // launched flush on its way to the matrix
+  } recovery_t;
 
   // PHASE COUNTER
   // The counter resets to the last phase and the crossing counters to all
@@ -173,6 +183,7 @@ module omr_trigger_manager
   logic [TAG_W-1:0] tag;
   logic             tag_seu;
   logic             take;
+  logic             grant_hold;
 
   omr_tag_pool #(
       .NUM_TAGS(NUM_TAGS)
@@ -180,6 +191,7 @@ module omr_trigger_manager
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .take_i         (take),
+      .hold_i         (grant_hold),
       .release_valid_i(release_valid_i),
       .release_tag_i  (release_tag_i),
       .free_valid_o   (tag_valid),
@@ -353,6 +365,38 @@ module omr_trigger_manager
       .corrected_o(applied_corrected)
   );
 
+  // WATCHDOG RECOVERY
+  // The flush is launched in phase 5, between the trigger slot and the
+  // strobe, so at the matrix it never shares a clock with either. No tag is
+  // granted from R until the flush has reached the matrix, at A.
+  recovery_t recovery_q;
+  recovery_t recovery_d;
+  logic      recovery_corrected;
+  logic      launch_flush;
+  logic      flush_in_flight;
+
+  assign launch_flush = (recover_i || recovery_q.pending) && (phase_d == FLUSH_PHASE);
+  assign flush_in_flight = recovery_q.pending || bcast_o.flush || (recovery_q.travel != '0);
+  assign grant_hold = recover_i || flush_in_flight;
+
+  always_comb begin
+    recovery_d.pending = (recover_i || recovery_q.pending) && !launch_flush;
+    recovery_d.travel  = {recovery_q.travel[BCAST_LATENCY-2:0], bcast_o.flush};
+  end
+
+  omr_tmr_reg #(
+      .WIDTH($bits(recovery_t))
+  ) u_recovery_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (recovery_d),
+      .q_o        (recovery_q),
+      .corrected_o(recovery_corrected)
+  );
+
+  assign flush_ahead_o = recovery_q.travel[BCAST_LATENCY-2];
+
   // BROADCAST AND PULSES
   // Everything here is launched one crossing ahead of the regions, so the
   // stamps are those of the crossing after the one in progress.
@@ -370,6 +414,7 @@ module omr_trigger_manager
     out_d.trig_valid   = with_tag;
     out_d.trig_stamp   = with_tag ? frame_q.stamp : '0;
     out_d.trig_tag     = with_tag ? tag : '0;
+    out_d.flush        = launch_flush;
     out_d.empty_event  = issue && !with_tag;
   end
 
@@ -393,6 +438,7 @@ module omr_trigger_manager
     bcast_o.trig_valid   = out_q.trig_valid;
     bcast_o.trig_stamp   = out_q.trig_stamp;
     bcast_o.trig_tag     = out_q.trig_tag;
+    bcast_o.flush        = out_q.flush;
   end
 
   assign phase_o       = phase_q;
@@ -400,6 +446,7 @@ module omr_trigger_manager
   assign bx_clk_o      = out_q.bx_clk;
   assign empty_event_o = out_q.empty_event;
   assign l1id_o        = l1id_q;
+  assign desc_count_o  = fifo_count;
   assign bcid_o        = crossing_q.bcid;
 
   // UPSET MONITOR
@@ -413,7 +460,7 @@ module omr_trigger_manager
     end else begin
       seu_q <= phase_corrected || crossing_corrected || frame_corrected || tag_seu
                || command_corrected || l1id_corrected || run_corrected || fifo_seu
-               || applied_corrected || out_corrected;
+               || applied_corrected || out_corrected || recovery_corrected;
     end
   end
 
@@ -436,16 +483,25 @@ module omr_trigger_manager
   `OMR_ASSERT(a_full_run_open, fifo_full |-> run_q.open, clk_i, rst_ni)
   `OMR_ASSERT(a_trigger_in_slot, out_q.trig_valid |-> phase_q == ISSUE_PHASE + 1'b1, clk_i, rst_ni)
   `OMR_ASSERT(a_expiry_step, out_q.expire_valid |-> expire_step <= STAMP_W'(1), clk_i, rst_ni)
+  `OMR_ASSERT(a_recover_alone, recover_i |-> !flush_in_flight, clk_i, rst_ni)
+  `OMR_ASSERT(a_recover_pulse, recover_i |=> !recover_i, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_pulse, out_q.flush |=> !out_q.flush, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_phase, out_q.flush |-> phase_q == FLUSH_PHASE, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_launched, recover_i |-> ##[1:PHASES] out_q.flush, clk_i, rst_ni)
+  `OMR_ASSERT(a_no_grant_held, grant_hold |-> !with_tag && !out_d.trig_valid, clk_i, rst_ni)
+  `OMR_ASSERT(a_hold_until_flush, out_q.flush |-> grant_hold [* BCAST_LATENCY + 1], clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_trigger_known, trigger_valid_i, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_command_known, {ecr_i, bcr_i}, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_latency_known, latency_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_recover_known, recover_i, clk_i, rst_ni)
   `OMR_COVER(c_run_extended, extend, clk_i, rst_ni)
   `OMR_COVER(c_closure_deferred, slot && command_q.close && !close, clk_i, rst_ni)
   `OMR_COVER(c_four_crossings, trigger_valid_i && trigger_pattern_i == '1, clk_i, rst_ni)
   `OMR_COVER(c_ecr_no_free_tag, ecr_i && !tag_valid, clk_i, rst_ni)
   `OMR_COVER(c_bcid_wrap_max_latency,
-             boundary && crossing_q.bcid == '1 && !bcr_i && latency_i == LATENCY_W'(MAX_LATENCY), clk_i,
-             rst_ni)
+             boundary && crossing_q.bcid == '1 && !bcr_i && latency_i == LATENCY_W'(MAX_LATENCY),
+             clk_i, rst_ni)
   `OMR_COVER(c_empty_event, out_q.empty_event, clk_i, rst_ni)
+  `OMR_COVER(c_issue_held, issue && !nearly_full && grant_hold, clk_i, rst_ni)
 
 endmodule

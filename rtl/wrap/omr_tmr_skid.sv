@@ -7,6 +7,7 @@ module omr_tmr_skid #(
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               clear_i,      // empties both entries on this edge
     input  logic               in_valid_i,
     output logic               in_ready_o,
     input  T                   in_data_i,
@@ -36,6 +37,10 @@ module omr_tmr_skid #(
   logic   [GUARD_W-1:0] skid_guard_d;
   logic                 main_load;
   logic                 skid_load;
+  logic                 main_guard_en;
+  logic                 skid_guard_en;
+  logic   [GUARD_W-1:0] main_guard_in;
+  logic   [GUARD_W-1:0] skid_guard_in;
   logic                 take;
   logic                 give;
   logic   [        2:0] corrected;
@@ -73,10 +78,21 @@ module omr_tmr_skid #(
         main_load    = 1'b1;
       end
     end
+    if (clear_i) begin
+      valid_d = '0;
+    end
   end
 
-  assign skid_data_d  = in_data_i;
-  assign skid_guard_d = in_guard_i;
+  assign skid_data_d   = in_data_i;
+  assign skid_guard_d  = in_guard_i;
+
+  // CLEAR
+  // A clear writes zero into all three guard copies as well, so no token flag
+  // or tag of an emptied entry is left behind.
+  assign main_guard_en = main_load || clear_i;
+  assign skid_guard_en = skid_load || clear_i;
+  assign main_guard_in = clear_i ? '0 : main_guard_d;
+  assign skid_guard_in = clear_i ? '0 : skid_guard_d;
 
   // TRIPLICATED STATE
   // Every copy is voted and rewritten each clock, so an upset shows on
@@ -97,8 +113,8 @@ module omr_tmr_skid #(
   ) u_main_guard (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .en_i       (main_load),
-      .d_i        (main_guard_d),
+      .en_i       (main_guard_en),
+      .d_i        (main_guard_in),
       .q_o        (main_guard_q),
       .corrected_o(corrected[1])
   );
@@ -108,8 +124,8 @@ module omr_tmr_skid #(
   ) u_skid_guard (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .en_i       (skid_load),
-      .d_i        (skid_guard_d),
+      .en_i       (skid_guard_en),
+      .d_i        (skid_guard_in),
       .q_o        (skid_guard_q),
       .corrected_o(corrected[2])
   );
@@ -127,8 +143,10 @@ module omr_tmr_skid #(
   end
 
   `OMR_ASSERT(a_skid_needs_main, !valid_q.skid || valid_q.main, clk_i, rst_ni)
-  `OMR_ASSERT(a_out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o)
-                            && $stable(out_guard_o), clk_i, rst_ni)
+  `OMR_ASSERT(a_out_stable, out_valid_o && !out_ready_i && !clear_i |=> out_valid_o && $stable
+                            (out_data_o) && $stable(out_guard_o), clk_i, rst_ni)
+  `OMR_ASSERT(a_clear_empties,
+              clear_i |=> valid_q == '0 && main_guard_q == '0 && skid_guard_q == '0, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_ni)
 
 endmodule

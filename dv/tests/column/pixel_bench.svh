@@ -102,10 +102,30 @@ function automatic void drive_discriminator();
   end
 endfunction
 
+// FLUSH
+// The periphery launches a flush with no tagged trigger on its way, so the
+// bench holds new triggers from before the flush until the regions have
+// acted on it. The regions act on edge flush_edge, LATENCY edges after the
+// word that carries the flush.
+bit          trigger_hold = 1'b0;
+bit          flush_request = 1'b0;
+longint      flush_edge = -1;
+int unsigned flushes = 0;
+
+task automatic flush_readout(int unsigned max_delay);
+  trigger_hold = 1'b1;
+  while (trigger_queue.size() != 0) @(negedge clk);
+  repeat ($urandom_range(0, max_delay)) @(negedge clk);
+  flush_request = 1'b1;
+  while (flush_request) @(negedge clk);
+  while (clock_count <= flush_edge) @(negedge clk);
+  trigger_hold = 1'b0;
+endtask
+
 // At most one trigger per crossing, for a crossing that has not expired
 function automatic void maybe_trigger(longint x);
   longint target;
-  if ($urandom_range(0, 99) < trigger_percent && free_tags.size() != 0) begin
+  if (!trigger_hold && $urandom_range(0, 99) < trigger_percent && free_tags.size() != 0) begin
     target = x - $urandom_range(1, EXPIRY - 4);
     if (target >= first_crossing && !triggered[target%HISTORY]) begin
       issue_trigger(x + 1, target, free_tags.pop_front());
@@ -152,6 +172,12 @@ function automatic bit crossing_fields(inout bcast_t word, input longint next,
   longint arrival;
 
   sent = '{crossing: 0, stamp: '0, tag: 0};
+  word.flush = flush_request;
+  if (flush_request) begin
+    flush_edge = next + LATENCY;
+    flush_request = 1'b0;
+    flushes++;
+  end
   if (next + LATENCY < ORIGIN + PHASES) begin
     return 1'b0;
   end

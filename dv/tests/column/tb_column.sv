@@ -54,13 +54,16 @@ module tb_column;
   // regions and readouts see one clock later.
   logic             tap_trig_valid = 1'b0;
   logic [TAG_W-1:0] tap_trig_tag = '0;
+  logic             tap_flush = 1'b0;
   logic             core_strobe;
   logic             core_trig_valid;
   logic [TAG_W-1:0] core_trig_tag;
+  logic             core_flush;  // the clock A of a flush, in the head and every core
 
   always @(posedge clk) begin
     core_trig_valid <= rst_n ? tap_trig_valid : 1'b0;
     core_trig_tag   <= tap_trig_tag;
+    core_flush      <= rst_n ? tap_flush : 1'b0;
   end
 
   assign core_strobe = rst_n && (phase == PHASES - 1);
@@ -97,6 +100,7 @@ module tb_column;
       .rst_ni       (rst_n),
       .trig_valid_i (tap_trig_valid),
       .trig_tag_i   (tap_trig_tag),
+      .flush_i      (tap_flush),
       .token_valid_o(bus_valid[0]),
       .token_word_o (bus_word[0]),
       .token_ready_i(bus_ready[0]),
@@ -119,6 +123,7 @@ module tb_column;
         .clk_i        (clk),
         .rst_ni       (core_rst_n),
         .core_row_i   (ROW_W'(row)),
+        .flush_i      (core_flush),
         .strobe_i     (core_strobe),
         .trig_valid_i (core_trig_valid),
         .trig_tag_i   (core_trig_tag),
@@ -144,6 +149,7 @@ module tb_column;
     omr_column_stage u_stage (
         .clk_i        (clk),
         .rst_ni       (core_rst_n),
+        .flush_i      (core_flush),
         .hold_i       (hold[row]),
         .up_valid_i   (bus_valid[row]),
         .up_word_i    (bus_word[row]),
@@ -166,6 +172,7 @@ module tb_column;
   entry_t entry[CORE_ROWS][REGIONS][NUM_TAGS];
   match_t scheduled[$];
   int unsigned released = 0;
+  int unsigned flushed_entries = 0;
 
   function automatic int find_tagged(int unsigned row, int unsigned region, int unsigned tag);
     for (int slot = 0; slot < NUM_TAGS; slot++) begin
@@ -201,7 +208,7 @@ module tb_column;
   // Matches land within TOKEN_DELAY of the broadcast, and match_o follows one clock later.
   always @(posedge clk) begin
     m_match <= '0;
-    if (rst_n) begin
+    if (rst_n && !core_flush) begin
       for (int index = scheduled.size() - 1; index >= 0; index--) begin
         if (scheduled[index].at == clock_count) begin
           match_t match;
@@ -261,6 +268,25 @@ module tb_column;
               released++;
             end
             wait_region[row] = -2;
+          end
+        end
+      end
+
+      // Every entry of a broadcast tag counts as triggered at the flush,
+      // including those whose match the model has not placed yet.
+      if (core_flush) begin
+        foreach (scheduled[index]) begin
+          entry[scheduled[index].row][scheduled[index].region][scheduled[index].slot].triggered = 1'b1;
+        end
+        scheduled.delete();
+        for (int row = 0; row < CORE_ROWS; row++) begin
+          for (int region = 0; region < REGIONS; region++) begin
+            for (int slot = 0; slot < NUM_TAGS; slot++) begin
+              if (entry[row][region][slot].used && entry[row][region][slot].triggered) begin
+                entry[row][region][slot].used = 1'b0;
+                flushed_entries++;
+              end
+            end
           end
         end
       end
@@ -398,14 +424,72 @@ module tb_column;
   int unsigned words_seen = 0;
   int unsigned tokens_seen = 0;
   int unsigned stale_seen_out = 0;
-  longint      last_record_at          [CORE_ROWS];
+  longint      last_record_at                                              [CORE_ROWS];
   bit          throughput_phase = 1'b0;
   int unsigned back_to_back = 0;
+
+  // FLUSH BOOKKEEPING
+  int unsigned flushes = 0;
+  int unsigned flushed_words = 0;
+  int unsigned flush_met_queue = 0;  // the head offered a token
+  int unsigned flush_met_hold = 0;  // a core held a token
+  int unsigned flush_met_words = 0;  // a column stage held a word
+  int unsigned flush_met_stall = 0;  // the column output waited
+  int unsigned flush_cleared = 0;  // clocks after a flush found empty
+  bit          flush_after = 1'b0;
+  longint      released_offset = 0;  // reads whose records a flush dropped
+
+  // Words that moved on the edge that ends A left before the flush. The rest
+  // of the expected words, and every tag in flight, go with it.
+  task automatic apply_flush();
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      int unsigned taken;
+      taken = absorbed[row].size();
+      check(taken <= broadcast_order.size(), $sformatf(
+            "core %0d took %0d tokens for %0d broadcasts before a flush",
+            row,
+            taken,
+            broadcast_order.size()
+            ));
+      for (int index = 0; index < taken && index < broadcast_order.size(); index++) begin
+        check(absorbed[row][index] == broadcast_order[index], $sformatf(
+              "core %0d took token %0d as number %0d before a flush, expected %0d",
+              row,
+              absorbed[row][index],
+              index,
+              broadcast_order[index]
+              ));
+      end
+      absorbed[row].delete();
+    end
+    broadcast_order.delete();
+    foreach (expected[index]) begin
+      if (expected[index].token) begin
+        free_tags.push_back(expected[index].tag);
+      end else begin
+        flushed_words++;
+      end
+    end
+    expected.delete();
+    in_flight = 0;
+    flushes++;
+    flush_met_queue += bus_valid[0];
+    flush_met_hold += (hold != '0);
+    flush_met_words += (bus_valid[CORE_ROWS:1] != '0);
+    flush_met_stall += bus_valid[CORE_ROWS] && !col_ready;
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n || !core_rst_n) begin
       held <= 1'b0;
+      flush_after <= 1'b0;
     end else begin
+      if (flush_after) begin
+        check(bus_valid == '0 && hold == '0, $sformatf(
+              "valid %b and hold %b in the clock after a flush", bus_valid, hold));
+        flush_cleared++;
+      end
+      flush_after <= core_flush;
       if (held) begin
         check(bus_valid[CORE_ROWS] && bus_word[CORE_ROWS] == held_word,
               "column output changed or dropped valid before it was taken");
@@ -434,6 +518,17 @@ module tb_column;
           last_record_at[word.core_row] = clock_count;
         end
       end
+      if (core_flush) begin
+        apply_flush();
+        held <= 1'b0;
+      end
+    end
+  end
+
+  // Reads of entries whose records a flush dropped, once the edge is settled.
+  always @(negedge clk) begin
+    if (rst_n && core_rst_n && flush_after) begin
+      released_offset = longint'(released) - longint'(words_seen - tokens_seen);
     end
   end
 
@@ -450,7 +545,7 @@ module tb_column;
         head_tokens += bus_ready[0];
       end
       for (int row = 0; row < CORE_ROWS; row++) begin
-        if (token_take[row]) begin
+        if (token_take[row] && !core_flush) begin
           absorbed[row].push_back(token_tag[row]);
         end
       end
@@ -545,6 +640,7 @@ module tb_column;
     end
     in_flight = 0;
     released = 0;
+    released_offset = 0;
     words_seen = 0;
     tokens_seen = 0;
   endtask
@@ -555,15 +651,39 @@ module tb_column;
     end
   endtask
 
+  // The tap carries the flush for one clock, so the head and the cores act on
+  // it in the next one.
+  task automatic flush_column();
+    @(negedge clk);
+    tap_flush = 1'b1;
+    @(negedge clk);
+    tap_flush = 1'b0;
+  endtask
+
   task automatic random_traffic(int unsigned events, int unsigned density, int unsigned late,
-                                int unsigned stuck, int unsigned max_gap);
+                                int unsigned stuck, int unsigned max_gap,
+                                int unsigned flush_percent = 0);
     for (int unsigned event_index = 0; event_index < events; event_index++) begin
       int unsigned tag;
       wait_tag_and_crossing(tag);
       broadcast(tag, density, late, stuck);
       // At most one trigger per crossing: the pulse took two clocks of the eight.
       repeat (PHASES - 2 + PHASES * $urandom_range(0, max_gap)) @(negedge clk);
+      if ($urandom_range(0, 99) < flush_percent) begin
+        repeat ($urandom_range(0, 40)) @(negedge clk);
+        flush_column();
+      end
     end
+  endtask
+
+  task automatic expect_quiet(int unsigned clocks);
+    int unsigned words_before;
+    // A word may still move on the edge that ends the flush clock.
+    @(negedge clk);
+    words_before = words_seen;
+    repeat (clocks) @(negedge clk);
+    check(words_seen == words_before && bus_valid == '0 && hold == '0, $sformatf(
+          "%0d words after a flush that emptied the column", words_seen - words_before));
   endtask
 
   initial begin
@@ -663,6 +783,60 @@ module tb_column;
     drain(40000);
     check_service();
 
+    // Flush behind a stalled column: tokens queued in the head, every stage
+    // full and cores holding tokens. Nothing may come out afterwards.
+    ready_percent = 0;
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      wait_tag_and_crossing(tag);
+      broadcast(tag, 6, 20, 0);
+      repeat (PHASES - 2) @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+    check(bus_valid[0] && bus_valid[CORE_ROWS] && hold != '0,
+          "the stalled column did not fill before the flush");
+    flush_column();
+    ready_percent = 100;
+    expect_quiet(300);
+    random_traffic(2 * NUM_TAGS, 6, 10, 0, 1);
+    drain(8000);
+    check_service();
+
+    // Flush while cores wait on entries that never become readable
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, 0, '{3, 4}, '{READY_NEVER, READY_EARLY});
+    wait_tag_and_crossing(tag);
+    broadcast_directed(tag, CORE_ROWS - 1, '{1, 7}, '{READY_EARLY, READY_NEVER});
+    repeat (TOKEN_DELAY + 40) @(negedge clk);
+    check(hold[0] && read_active[0], "core 0 is not waiting on its stale entry at the flush");
+    flush_column();
+    expect_quiet(STALE_WAIT * PHASES + 100);
+
+    // A trigger that meets the flush is dropped with everything before it
+    wait_tag_and_crossing(tag);
+    broadcast(tag, 10, 0, 0);
+    wait_tag_and_crossing(tag);
+    @(negedge clk);
+    expected.push_back('{token: 1'b1, tag: TAG_W'(tag), default: '0});
+    broadcast_at[tag] = clock_count + 1;
+    broadcast_order.push_back(tag);
+    tap_trig_valid = 1'b1;
+    tap_trig_tag   = TAG_W'(tag);
+    tap_flush      = 1'b1;
+    @(negedge clk);
+    tap_trig_valid = 1'b0;
+    tap_flush      = 1'b0;
+    expect_quiet(TOKEN_DELAY + 100);
+    random_traffic(NUM_TAGS, 6, 10, 0, 1);
+    drain(8000);
+    check_service();
+
+    // Random traffic with back-pressure and flushes at random points
+    ready_percent = 60;
+    random_traffic(EVENTS / 2, 8, 15, 1, 1, 6);
+    ready_percent = 100;
+    drain(40000);
+    check_service();
+
     // Reset in mid-traffic, then traffic again from a clean start.
     fork
       random_traffic(20, 10, 10, 0, 1);
@@ -683,8 +857,10 @@ module tb_column;
 
     check(corrections == upsets, $sformatf(
           "%0d corrections reported for %0d upsets", corrections, upsets));
-    check(released == words_seen - tokens_seen, $sformatf(
-          "%0d entries released for %0d records", released, words_seen - tokens_seen));
+    check(
+        released - released_offset == words_seen - tokens_seen, $sformatf(
+        "%0d entries released for %0d records", released - released_offset, words_seen - tokens_seen
+        ));
     for (int row = 0; row < CORE_ROWS; row++) begin
       for (int region = 0; region < REGIONS; region++) begin
         for (int slot = 0; slot < NUM_TAGS; slot++) begin
@@ -694,6 +870,9 @@ module tb_column;
       end
     end
 
+    $display("flush: %0d flushes, %0d entries and %0d words dropped, met %0d queues, %0d holds,",
+             flushes, flushed_entries, flushed_words, flush_met_queue, flush_met_hold);
+    $display("  %0d stage words and %0d stalled outputs", flush_met_words, flush_met_stall);
     finish_test($sformatf(
                 "column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets",
                 words_seen,
@@ -701,7 +880,10 @@ module tb_column;
                 stale_seen_out,
                 stale_timed,
                 upsets
-                ), stale_timed != 0 && tokens_seen != 0);
+                ),
+                stale_timed != 0 && tokens_seen != 0 && flushes > 10 && flush_cleared == flushes &&
+                    flushed_entries != 0 && flushed_words != 0 && flush_met_queue != 0 &&
+                    flush_met_hold != 0 && flush_met_words != 0 && flush_met_stall != 0);
   end
 
 endmodule

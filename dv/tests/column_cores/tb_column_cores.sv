@@ -65,6 +65,7 @@ module tb_column_cores;
   int occupancy[CORE_ROWS][REGIONS];
 
   col_word_t expected[$];
+  longint target_of[MAX_TAGS];  // crossing of each tag in flight
   int unsigned broadcast_order[$];
   int unsigned lost_expected = 0;
   int unsigned lost_seen = 0;
@@ -78,6 +79,7 @@ module tb_column_cores;
     int unsigned slot;
     slot = target % HISTORY;
     triggered[slot] = 1'b1;
+    target_of[tag] = target;
     for (int row = 0; row < CORE_ROWS; row++) begin
       for (int region = 0; region < REGIONS; region++) begin
         if (hit_map[slot][row][region] != '0) begin
@@ -214,7 +216,71 @@ module tb_column_cores;
   // COLUMN OUTPUT
   int unsigned words_seen = 0;
   int unsigned tokens_seen = 0;
-  longint      record_seen_at  [CORE_ROWS][REGIONS];
+  longint record_seen_at[CORE_ROWS][REGIONS];
+
+  // FLUSH MODEL
+  // On the edge that ends A every triggered entry goes, so every expected
+  // word goes with it, and its tag returns to the pool. Untriggered entries
+  // stay and may be triggered later.
+  int unsigned absorbed[CORE_ROWS][$];
+  longint flush_crossing = -1;  // crossing of the latest flush at the regions
+  int unsigned flushed_words = 0;
+  int unsigned kept_records = 0;  // records of crossings before a flush, read after it
+  int unsigned flush_met_hold = 0;
+  int unsigned flush_met_words = 0;
+  int unsigned flush_met_stall = 0;
+  int unsigned flush_cleared = 0;
+  bit flush_after = 1'b0;
+
+  function automatic bit core_holds(int unsigned row);
+    case (row)
+      0: return u_column.g_core[0].u_core.u_readout.hold_o;
+      1: return u_column.g_core[1].u_core.u_readout.hold_o;
+      default: return u_column.g_core[CORE_ROWS-1].u_core.u_readout.hold_o;
+    endcase
+  endfunction
+
+  function automatic void apply_flush();
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      check(absorbed[row].size() <= broadcast_order.size(), $sformatf(
+            "core %0d took more tokens than were broadcast before a flush", row));
+      foreach (absorbed[row][index]) begin
+        if (index < broadcast_order.size()) begin
+          check(absorbed[row][index] == broadcast_order[index], $sformatf(
+                "core %0d took token %0d as number %0d before a flush, expected %0d",
+                row,
+                absorbed[row][index],
+                index,
+                broadcast_order[index]
+                ));
+        end
+      end
+      absorbed[row].delete();
+      flush_met_hold += core_holds(row);
+    end
+    broadcast_order.delete();
+    foreach (expected[index]) begin
+      if (expected[index].token) begin
+        free_tags.push_back(expected[index].tag);
+      end else begin
+        occupancy[expected[index].core_row][expected[index].region]--;
+        flushed_words++;
+      end
+    end
+    flush_met_words += expected.size() != 0;
+    flush_met_stall += col_valid && !col_ready;
+    expected.delete();
+    flush_crossing = (clock_count - ORIGIN) / PHASES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && flush_after) begin
+      check(!col_valid && !core_holds(0) && !core_holds(1) && !core_holds(CORE_ROWS - 1),
+            "column valid or a held token in the clock after a flush");
+      flush_cleared++;
+    end
+    flush_after <= rst_n && clock_count == flush_edge;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -234,7 +300,11 @@ module tb_column_cores;
         end else if (col_word.core_row < CORE_ROWS) begin
           occupancy[col_word.core_row][col_word.region]--;
           record_seen_at[col_word.core_row][col_word.region] = clock_count;
+          kept_records += target_of[col_word.tag] < flush_crossing;
         end
+      end
+      if (clock_count == flush_edge) begin
+        apply_flush();
       end
     end
   end
@@ -257,12 +327,13 @@ module tb_column_cores;
   end
 
   // SERVICE ORDER AND TOKEN DELAY
-  int unsigned absorbed    [CORE_ROWS] [$];
-  longint      head_push_at[ MAX_TAGS];
+  // A token taken on the edge of a flush is dropped by it.
+  longint head_push_at[MAX_TAGS];
 
   for (genvar row = 0; row < CORE_ROWS; row++) begin : g_probe
     always @(posedge clk) begin
-      if (rst_n && u_column.g_core[row].u_core.u_readout.token_take_o) begin
+      if (rst_n && u_column.g_core[row].u_core.u_readout.token_take_o && clock_count != flush_edge
+          ) begin
         absorbed[row].push_back(u_column.g_core[row].u_core.u_readout.token_tag_i);
       end
     end
@@ -352,6 +423,7 @@ module tb_column_cores;
     longint      at;
     longint      x;
     int unsigned lost_before;
+    int unsigned words_before;
     pixel_cfg_t  data;
 
     clear_model();
@@ -456,6 +528,42 @@ module tb_column_cores;
     check(lost_seen == 0, $sformatf("%0d hits lost in traffic that never fills a region", lost_seen
           ));
 
+    // Flush behind a stalled column. Core 0 holds a token with a record in
+    // every region, so the later tokens queue in the head.
+    ready_percent = 0;
+    x = planned_crossing + 3;
+    for (int region = 0; region < REGIONS; region++) begin
+      forced.push_back('{crossing: x, row: 2 * (region / 4), col: 2 * (region % 4), length: 2});
+    end
+    while (planned_crossing < x + 1) @(negedge clk);
+    issue_trigger(x + 2, x, free_tags.pop_front());
+    trigger_percent = 100;
+    wait_crossings(NUM_TAGS);
+    trigger_percent = 0;
+    wait_crossings(4);
+    check(col_valid && core_holds(0) && u_column.u_head.token_valid_o,
+          "the column did not fill before the flush");
+    flush_readout(0);
+    ready_percent = 100;
+    words_before  = words_seen;
+    wait_crossings(4);
+    check(words_seen == words_before, "words after the flush");
+
+    // Traffic with a flush every few dozen crossings. Entries of crossings
+    // not yet triggered stay through each flush and are triggered after it.
+    fork
+      random_phase(CROSSINGS / 2, 4, 40, 60);
+      begin
+        repeat (CROSSINGS / 80) begin
+          wait_crossings($urandom_range(20, 60));
+          flush_readout(3 * PHASES);
+        end
+      end
+    join
+    random_pulses = 1'b0;
+    check_service();
+    check(lost_seen == 0, $sformatf("%0d hits lost in traffic with flushes", lost_seen));
+
     // Every pixel enabled for the directed cases
     at = clock_count + 2;
     data = '0;
@@ -509,6 +617,9 @@ module tb_column_cores;
           "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
+    $display("flush: %0d flushes, %0d words dropped, %0d kept records, met %0d holds,", flushes,
+             flushed_words, kept_records, flush_met_hold);
+    $display("  %0d pending words and %0d stalled outputs", flush_met_words, flush_met_stall);
     finish_test($sformatf(
                 "column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",
                 words_seen,
@@ -518,7 +629,9 @@ module tb_column_cores;
                 lost_seen
                 ),
                 tokens_seen != 0 && words_seen != tokens_seen && reads_checked != 0 &&
-                    hit_or_checked != 0);
+                    hit_or_checked != 0 && flushes > 5 && flush_cleared == flushes &&
+                    flushed_words != 0 && kept_records != 0 && flush_met_hold != 0 &&
+                    flush_met_stall != 0);
   end
 
 endmodule

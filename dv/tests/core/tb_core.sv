@@ -93,8 +93,11 @@ module tb_core;
   endfunction
 
   // TRIGGERS
+  longint target_of[MAX_TAGS];  // crossing of each tag in flight
+
   function automatic void issue_trigger(longint at, longint target, int unsigned tag);
     triggered[target%HISTORY] = 1'b1;
+    target_of[tag] = target;
     trigger_queue.push_back('{crossing: at, stamp: STAMP_W'(target), tag: tag});
   endfunction
 
@@ -222,6 +225,7 @@ module tb_core;
   // Fields without their valid bit carry random values, and so does the word
   // from above while its valid is low.
   bit up_taken = 1'b0;
+  bit up_flushed = 1'b0;
 
   always @(negedge clk) begin
     longint   next;
@@ -235,6 +239,7 @@ module tb_core;
     bcast.bx_strobe = 1'b0;
     bcast.expire_valid = 1'b0;
     bcast.trig_valid = 1'b0;
+    bcast.flush = 1'b0;
     bcast.tot_limit = tot_limit;
     bcast.tw_enable = 1'b0;
     bcast.pixcfg.op = PIXCFG_NONE;
@@ -256,7 +261,8 @@ module tb_core;
 
     down_ready = $urandom_range(0, 99) < ready_percent;
 
-    if (!up_valid || up_taken) begin
+    // The stage above is emptied by a flush too, so its valid falls.
+    if (!up_valid || up_taken || up_flushed) begin
       up_valid = 1'b0;
       up_word  = col_word_t'({$urandom, $urandom});
       if (up_queue.size() != 0 && up_queue[0].offer_at <= next && $urandom_range(
@@ -266,13 +272,18 @@ module tb_core;
         up_word  = up_queue[0].word;
       end
     end
-    up_taken = 1'b0;
+    up_taken   = 1'b0;
+    up_flushed = 1'b0;
   end
 
   always @(posedge clk) begin
     if (rst_n && up_valid && up_ready) begin
       void'(up_queue.pop_front());
       up_taken = 1'b1;
+    end
+    if (rst_n && clock_count == flush_edge) begin
+      up_queue.delete();
+      up_flushed = 1'b1;
     end
   end
 
@@ -282,6 +293,45 @@ module tb_core;
   int unsigned own_records = 0;
   int unsigned passed_records = 0;
   int unsigned tokens_seen = 0;
+
+  // FLUSH MODEL
+  // Words that moved on the edge that ends A left before the flush. Every
+  // other expected word goes, its entries are free and its tag returns.
+  longint      flush_crossing = -1;
+  int unsigned flushed_words = 0;
+  int unsigned kept_records = 0;  // own records of crossings before a flush, read after it
+  int unsigned flush_met_hold = 0;
+  int unsigned flush_met_wait = 0;  // the held token waited on an entry not yet readable
+  int unsigned flush_met_words = 0;
+  int unsigned flush_met_up = 0;
+  int unsigned flush_cleared = 0;
+  bit          flush_after = 1'b0;
+
+  function automatic void apply_flush();
+    foreach (expected[index]) begin
+      if (expected[index].token) begin
+        free_tags.push_back(expected[index].tag);
+      end else if (expected[index].core_row == ROW_W'(CORE_ROW)) begin
+        occupancy[expected[index].region]--;
+        flushed_words++;
+      end
+    end
+    expected.delete();
+    flush_met_hold += u_core.u_readout.hold_o;
+    flush_met_wait += u_core.u_readout.hold_o && u_core.u_readout.wait_q != '0;
+    flush_met_words += down_valid;
+    flush_met_up += up_valid && !up_ready;
+    flush_crossing = (clock_count - ORIGIN) / PHASES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && flush_after) begin
+      check(!down_valid && !u_core.u_readout.hold_o,
+            "down valid or a held token in the clock after a flush");
+      flush_cleared++;
+    end
+    flush_after <= rst_n && clock_count == flush_edge;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -305,9 +355,14 @@ module tb_core;
         end else if (down_word.core_row == ROW_W'(CORE_ROW)) begin
           own_records++;
           occupancy[down_word.region]--;
+          kept_records += target_of[down_word.tag] < flush_crossing;
         end else begin
           passed_records++;
         end
+      end
+      if (clock_count == flush_edge) begin
+        apply_flush();
+        held <= 1'b0;
       end
     end
   end
@@ -426,10 +481,12 @@ module tb_core;
   endtask
 
   initial begin
-    longint     at;
-    longint     x;
-    pixel_cfg_t data;
-    bit         groups_seen;
+    longint      at;
+    longint      x;
+    pixel_cfg_t  data;
+    bit          groups_seen;
+    int unsigned tag;
+    int unsigned words_before;
 
     clear_model();
     for (int slot = 0; slot < HISTORY; slot++) begin
@@ -612,6 +669,56 @@ module tb_core;
       end
     join
 
+    // Flush behind a stalled down port, with words from above waiting
+    up_records = 2;
+    up_percent = 100;
+    token_spread = 0;
+    density = 30;
+    trigger_percent = 100;
+    ready_percent = 0;
+    wait_crossings(2 * NUM_TAGS);
+    trigger_percent = 0;
+    density = 0;
+    wait_crossings(4);
+    check(down_valid && up_valid && !up_ready, "the port did not stall before the flush");
+    flush_readout(0);
+    ready_percent = 100;
+    words_before  = own_records + passed_records + tokens_seen;
+    wait_crossings(4);
+    check(own_records + passed_records + tokens_seen == words_before, "words after the flush");
+
+    // Flush while the token waits on a region whose pulse is still counting
+    wait_crossings(EXPIRY + 4);
+    x = planned_crossing + 3;
+    force_pulse(x, 4, 0, 3);
+    force_pulse(x, 7, 1, 20);
+    force_pulse(x, 12, 2, 2);
+    while (planned_crossing < x + 1) @(negedge clk);
+    up_records = 0;
+    tag = free_tags.pop_front();
+    issue_trigger(x + 2, x, tag);
+    wait_crossings(6);
+    check(
+        u_core.u_readout.hold_o && u_core.u_readout.read_tag_o == TAG_W'(tag) &&
+          u_core.u_readout.wait_q != '0,
+        "the token is not waiting on region 7 at the flush");
+    flush_readout(0);
+    drain(4000);
+
+    // Traffic with a flush every few dozen crossings
+    up_records   = 3;
+    up_percent   = 70;
+    token_spread = 40;
+    fork
+      readout_phase(CROSSINGS / 2, 20, 40, 60);
+      begin
+        repeat (CROSSINGS / 80) begin
+          wait_crossings($urandom_range(20, 60));
+          flush_readout(3 * PHASES);
+        end
+      end
+    join
+
     // Several regions of one crossing, read in region order behind a slow port
     x = planned_crossing + 3;
     force_pulse(x, 15, 3, 2);
@@ -643,6 +750,10 @@ module tb_core;
     check(responses.size() == 0, "configuration reads left unanswered");
     check(up_queue.size() == 0, "words from above never taken");
 
+    $display("flush: %0d flushes, %0d own words dropped, %0d kept records, met %0d holds,",
+             flushes, flushed_words, kept_records, flush_met_hold);
+    $display("  %0d stale waits, %0d down words and %0d stalled words from above", flush_met_wait,
+             flush_met_words, flush_met_up);
     finish_test($sformatf(
                 "core: %0d own records, %0d passed, %0d tokens, %0d multi-region tags, %0d reads, %0d lost, %0d hit-OR crossings",
                 own_records,
@@ -655,7 +766,9 @@ module tb_core;
                 ),
                 own_records > 100 && passed_records > 100 && multi_region_tags > 10 &&
                     reads_checked > 100 && reads_unanswerable > 10 && lost_checked > 100 &&
-                    hit_or_checked > 1000);
+                    hit_or_checked > 1000 && flushes > 5 && flush_cleared == flushes &&
+                    flushed_words != 0 && kept_records != 0 && flush_met_wait != 0 &&
+                    flush_met_words != 0 && flush_met_up != 0);
   end
 
 endmodule

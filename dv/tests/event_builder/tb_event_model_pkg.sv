@@ -5,13 +5,12 @@ package tb_event_model_pkg;
   class expected_event;
     evt_header_t header;
     pix_record_t records[$];
-    evt_trailer_t trailer;  // count and timeout are judged apart, see event_checker
+    evt_trailer_t trailer;  // count is judged against the records
     bit has_tag;
     logic [TAG_W-1:0] tag;
     int unsigned duplicates;
     int unsigned adjacent_pairs;  // kept neighbours in adjacent columns with one row and region
-    int unsigned desc_index;  // descriptor that produced the event
-    bit first_of_desc;
+    bit flushed;  // tagged descriptor held at R
   endclass
 
   function automatic pix_record_t word_record(tree_word_t word);
@@ -28,114 +27,72 @@ package tb_event_model_pkg;
     return a.column == b.column && a.core_row == b.core_row && a.region == b.region;
   endfunction
 
-  // EVENTS OF ONE DESCRIPTOR
-  // words holds the tag's stream as the root delivers it, ending with its
-  // token. It is ignored for empty descriptors.
-  function automatic void expand(input event_desc_t desc, input bit coalesced,
-                                 input int unsigned desc_index, input tree_word_t words[$],
-                                 input int unsigned limit, ref expected_event events[$]);
-    expected_event event_item;
-    tree_word_t    previous;
-    bit            have_previous;
-    int unsigned   events_in_entry;
-
-    if (desc.empty) begin
-      events_in_entry = (desc.run_count > 1) ? int'(desc.run_count) : 1;
-      for (int unsigned i = 0; i < events_in_entry; i++) begin
-        event_item = new();
-        event_item.header.l1id = desc.l1id + L1ID_W'(i);
-        event_item.header.bcid = desc.bcid;
-        event_item.header.trigger_tag = desc.trigger_tag;
-        event_item.header.position = desc.position;
-        event_item.header.empty = 1'b1;
-        event_item.header.coalesced = coalesced || desc.run_count > 1;
-        event_item.trailer = '0;
-        event_item.has_tag = 1'b0;
-        event_item.desc_index = desc_index;
-        event_item.first_of_desc = (i == 0);
-        events.push_back(event_item);
-      end
-      return;
-    end
-
-    event_item = new();
-    event_item.header = '{
-        l1id: desc.l1id,
-        bcid: desc.bcid,
-        trigger_tag: desc.trigger_tag,
-        position: desc.position,
-        empty: 1'b0,
-        coalesced: 1'b0
-    };
-    event_item.trailer = '0;
-    event_item.has_tag = 1'b1;
-    event_item.tag = desc.tag;
-    event_item.desc_index = desc_index;
-    event_item.first_of_desc = 1'b1;
-    have_previous = 1'b0;
-
-    foreach (words[i]) begin
-      tree_word_t word = words[i];
-      if (word.tag != desc.tag) event_item.trailer.tag_error = 1'b1;
-      if (word.token) break;
-      if (word.stale) event_item.trailer.stale = 1'b1;
-      if (have_previous && same_key(word, previous)) begin
-        event_item.trailer.duplicate = 1'b1;
-        event_item.duplicates++;
-      end else if (limit != 0 && event_item.records.size() >= limit) begin
-        event_item.trailer.truncated = 1'b1;
-      end else begin
-        if (event_item.records.size() > 0) begin
-          pix_record_t last = event_item.records[$];
-          if (last.column + 1 == word.column && last.core_row == word.core_row
-              && last.region == word.region) begin
-            event_item.adjacent_pairs++;
-          end
-        end
-        event_item.records.push_back(word_record(word));
-      end
-      previous = word;
-      have_previous = 1'b1;
-    end
-    events.push_back(event_item);
-  endfunction
-
-  // OUTPUT CHECKER
-  // The trailer count must equal the number of records the event carried,
-  // with no modulo.
-  // Watchdog rule: a tagged event is flagged timeout when its trailer leaves
-  // at least watchdog_limit + 2 counted crossings after its descriptor was
-  // taken, and never when it leaves within fewer than watchdog_limit. A
-  // crossing counts when evt_ready was high in every one of its clocks.
+  // MODEL AND CHECKER
+  // The model is fed with what crosses the builder's inputs, in the order of
+  // the clock edges, and builds the events from the specification: records
+  // of the descriptor's tag up to its root token, duplicates and the size
+  // limit, and the watchdog recovery. A word with another tag ends the open
+  // event with tag_error and timeout, and R must follow in the next clock.
+  // At R every descriptor the event-order FIFO holds closes as a header and
+  // a trailer (timeout on tagged ones), and root beats are dropped up to A.
+  //
+  // Watchdog band: the count runs from the clock the descriptor is taken and
+  // counts crossings in which the output was ready in every clock. A timeout
+  // comes with a count of watchdog_limit to watchdog_limit + 2, and an event
+  // that is still open at watchdog_limit + 3 fails. A token taken at a count
+  // above watchdog_limit + 1 fails too.
   class event_checker;
-    string                       name;
-    expected_event               expected                   [$];
-    int unsigned                 checks;
-    int unsigned                 errors;
-    int unsigned                 events_done;
-    int unsigned                 records_done;
-    int unsigned                 timeouts_seen;
-    int unsigned                 truncated_seen;
-    int unsigned                 duplicates_expected;
-    int unsigned                 adjacent_seen;
-    int unsigned                 stale_seen;
-    int unsigned                 tag_errors_seen;
-    int unsigned                 coalesced_seen;
-    int unsigned                 empty_seen;
-    int unsigned                 timeout_checked;
-    int unsigned                 watchdog_limit;
-    logic            [TAG_W-1:0] release_expected           [$];
+    string name;
+    expected_event expected[$];
+    int unsigned checks;
+    int unsigned errors;
+    int unsigned events_done;
+    int unsigned records_done;
+    int unsigned timeouts_seen;
+    int unsigned truncated_seen;
+    int unsigned duplicates_expected;
+    int unsigned adjacent_seen;
+    int unsigned stale_seen;
+    int unsigned tag_errors_seen;
+    int unsigned coalesced_seen;
+    int unsigned empty_seen;
+    int unsigned event_limit;
+    int unsigned watchdog_limit;
+    logic [TAG_W-1:0] release_expected[$];
 
     // crossing bookkeeping
-    longint unsigned             counted_crossings;
-    bit                          crossing_stalled;
-    longint unsigned             desc_counted[int unsigned];
-    int unsigned                 descs_taken;
+    longint unsigned counted_crossings;
+    bit crossing_stalled;
 
-    bit                          in_event;
-    pix_record_t                 got_records                [$];
-    evt_header_t                 got_header;
-    evt_trailer_t                last_trailer;
+    // input side
+    expected_event open_event;  // tagged event taking root words
+    longint unsigned open_counted;
+    tree_word_t previous;
+    bit have_previous;
+    bit recover_due;  // a word with another tag was taken
+    bit dropping;  // R to A
+    int unsigned flush_left;  // descriptors held at R still to close
+    bit late_reported;
+
+    // recovery coverage
+    int unsigned recoveries;
+    int unsigned foreign_endings;
+    int unsigned second_slot_endings;  // slot 0 kept, slot 1 foreign
+    int unsigned token_endings;  // a root token with another tag
+    int unsigned watchdog_endings;
+    int unsigned flushed_tagged;
+    int unsigned flushed_empty;
+    int unsigned flushed_runs;
+    int unsigned dropped_beats;
+    int unsigned held_back_recoveries;  // output not ready at some clock from R to A
+    int unsigned most_held;  // largest fill at R
+    bit window_held_back;
+
+    // output side
+    bit in_event;
+    pix_record_t got_records[$];
+    evt_header_t got_header;
+    evt_trailer_t last_trailer;
 
     function new(string name);
       this.name = name;
@@ -143,7 +100,7 @@ package tb_event_model_pkg;
 
     function void error(string text);
       errors++;
-      $display("FAIL %s: %s", name, text);
+      if (errors <= 30) $display("FAIL %s: %s", name, text);
     endfunction
 
     function void check(bit condition, string text);
@@ -151,22 +108,196 @@ package tb_event_model_pkg;
       if (!condition) error(text);
     endfunction
 
-    // Call once per clock edge with the values sampled on it.
-    function void clock(bit strobe, bit ready);
+    // CLOCK
+    // Call once per clock edge, first, with the values of the clock it ends:
+    // recover_o, the FIFO fill the bench drove, the strobe and evt_ready.
+    function void clock(bit recover, int unsigned fill, bit strobe, bit ready);
+      if (recover) begin
+        if (recover_due) begin
+          recover_due = 1'b0;
+        end else if (open_event != null) begin
+          longint unsigned counted = counted_crossings - open_counted;
+          check(watchdog_limit != 0 && counted >= watchdog_limit && counted <= watchdog_limit + 2,
+                $sformatf(
+                "event l1id %0d timed out after %0d crossings, limit %0d",
+                open_event.header.l1id,
+                counted,
+                watchdog_limit
+                ));
+          watchdog_endings++;
+          end_open();
+        end else begin
+          error("recovery with no event open");
+        end
+        check(!dropping && flush_left == 0, "recovery inside a recovery");
+        recoveries++;
+        dropping = 1'b1;
+        flush_left = fill;
+        window_held_back = 1'b0;
+        if (fill > most_held) most_held = fill;
+      end else if (recover_due) begin
+        error("a word with another tag was taken and no recovery followed");
+        recover_due = 1'b0;
+      end
+      if (dropping && !ready) window_held_back = 1'b1;
+
       if (strobe) begin
         if (!crossing_stalled && ready) counted_crossings++;
         crossing_stalled = 1'b0;
       end else if (!ready) begin
         crossing_stalled = 1'b1;
       end
+
+      if (open_event != null && watchdog_limit != 0 && !late_reported
+          && counted_crossings - open_counted >= watchdog_limit + 3) begin
+        error($sformatf(
+              "event l1id %0d still open after %0d crossings, limit %0d",
+              open_event.header.l1id,
+              counted_crossings - open_counted,
+              watchdog_limit
+              ));
+        late_reported = 1'b1;
+      end
     endfunction
 
-    function void desc_taken(event_desc_t desc);
-      desc_counted[descs_taken] = counted_crossings;
-      descs_taken++;
-      if (!desc.empty) release_expected.push_back(desc.tag);
+    // Call last on the edge that ends A.
+    function void flush_seen();
+      check(dropping, "flush outside a recovery");
+      if (window_held_back) held_back_recoveries++;
+      dropping = 1'b0;
     endfunction
 
+    function bit window();
+      return dropping;
+    endfunction
+
+    // DESCRIPTORS
+    function void desc_taken(event_desc_t desc, bit coalesced);
+      bit held;
+      expected_event event_item;
+      check(open_event == null, "descriptor taken with an event open");
+      held = (flush_left > 0);
+      if (held) flush_left--;
+
+      if (desc.empty) begin
+        int unsigned events_in_entry = (desc.run_count > 1) ? int'(desc.run_count) : 1;
+        bit run = coalesced || desc.run_count > 1;
+        if (held) begin
+          if (run) flushed_runs++;
+          else flushed_empty++;
+        end
+        for (int unsigned i = 0; i < events_in_entry; i++) begin
+          event_item = new();
+          event_item.header = '{
+              l1id: desc.l1id + L1ID_W'(i),
+              bcid: desc.bcid,
+              trigger_tag: desc.trigger_tag,
+              position: desc.position,
+              empty: 1'b1,
+              coalesced: run
+          };
+          event_item.trailer = '0;
+          expected.push_back(event_item);
+        end
+        return;
+      end
+
+      event_item = new();
+      event_item.header = '{
+          l1id: desc.l1id,
+          bcid: desc.bcid,
+          trigger_tag: desc.trigger_tag,
+          position: desc.position,
+          empty: 1'b0,
+          coalesced: 1'b0
+      };
+      event_item.trailer = '0;
+      event_item.has_tag = 1'b1;
+      event_item.tag = desc.tag;
+      release_expected.push_back(desc.tag);
+      if (held) begin
+        event_item.trailer.timeout = 1'b1;
+        event_item.flushed = 1'b1;
+        flushed_tagged++;
+        expected.push_back(event_item);
+      end else begin
+        open_event = event_item;
+        open_counted = counted_crossings;
+        have_previous = 1'b0;
+        late_reported = 1'b0;
+      end
+    endfunction
+
+    // ROOT BEATS
+    function void beat_taken(tree_beat_t beat);
+      if (dropping) begin
+        dropped_beats++;
+        return;
+      end
+      if (open_event == null) begin
+        error("root beat taken with no event open");
+        return;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        tree_word_t word;
+        if (!beat.valid[slot]) continue;
+        word = beat.word[slot];
+        if (word.tag != open_event.tag) begin
+          open_event.trailer.tag_error = 1'b1;
+          foreign_endings++;
+          if (slot == 1) second_slot_endings++;
+          if (word.token) token_endings++;
+          recover_due = 1'b1;
+          end_open();
+          return;
+        end
+        if (word.token) begin
+          longint unsigned counted = counted_crossings - open_counted;
+          check(watchdog_limit == 0 || counted <= watchdog_limit + 1, $sformatf(
+                "event l1id %0d closed by its token after %0d crossings, limit %0d",
+                open_event.header.l1id,
+                counted,
+                watchdog_limit
+                ));
+          close_open();
+          return;
+        end
+        record(word);
+      end
+    endfunction
+
+    function void record(tree_word_t word);
+      if (word.stale) open_event.trailer.stale = 1'b1;
+      if (have_previous && same_key(word, previous)) begin
+        open_event.trailer.duplicate = 1'b1;
+        open_event.duplicates++;
+      end else if (event_limit != 0 && open_event.records.size() >= event_limit) begin
+        open_event.trailer.truncated = 1'b1;
+      end else begin
+        if (open_event.records.size() > 0) begin
+          pix_record_t last = open_event.records[$];
+          if (last.column + 1 == word.column && last.core_row == word.core_row
+              && last.region == word.region) begin
+            open_event.adjacent_pairs++;
+          end
+        end
+        open_event.records.push_back(word_record(word));
+      end
+      previous = word;
+      have_previous = 1'b1;
+    endfunction
+
+    function void end_open();
+      open_event.trailer.timeout = 1'b1;
+      close_open();
+    endfunction
+
+    function void close_open();
+      expected.push_back(open_event);
+      open_event = null;
+    endfunction
+
+    // RELEASES AND OUTPUT
     function void release_seen(logic [TAG_W-1:0] tag);
       if (release_expected.size() == 0) begin
         error($sformatf("release of tag %0d with no tagged event open", tag));
@@ -209,7 +340,6 @@ package tb_event_model_pkg;
 
     function void compare(expected_event exp_event, evt_trailer_t trailer);
       string id;
-      longint unsigned crossings;
       id = $sformatf("event l1id %0d", exp_event.header.l1id);
       check(got_header == exp_event.header, $sformatf(
             "%s header %p, expected %p", id, got_header, exp_event.header));
@@ -226,16 +356,8 @@ package tb_event_model_pkg;
       check(trailer.duplicate == exp_event.trailer.duplicate, $sformatf("%s duplicate", id));
       check(trailer.stale == exp_event.trailer.stale, $sformatf("%s stale", id));
       check(trailer.tag_error == exp_event.trailer.tag_error, $sformatf("%s tag_error", id));
-
-      // watchdog band
-      crossings = counted_crossings - desc_counted[exp_event.desc_index];
-      if (!exp_event.has_tag || watchdog_limit == 0 || crossings < watchdog_limit) begin
-        check(!trailer.timeout, $sformatf("%s timeout after %0d crossings", id, crossings));
-        timeout_checked++;
-      end else if (crossings >= watchdog_limit + 2) begin
-        check(trailer.timeout, $sformatf("%s no timeout after %0d crossings", id, crossings));
-        timeout_checked++;
-      end
+      check(trailer.timeout == exp_event.trailer.timeout, $sformatf(
+            "%s timeout %0b, expected %0b", id, trailer.timeout, exp_event.trailer.timeout));
 
       last_trailer = trailer;
       events_done++;
@@ -251,7 +373,8 @@ package tb_event_model_pkg;
     endfunction
 
     function bit idle();
-      return expected.size() == 0 && !in_event && release_expected.size() == 0;
+      return expected.size() == 0 && !in_event && release_expected.size() == 0
+          && open_event == null && !dropping && flush_left == 0 && !recover_due;
     endfunction
 
     function void report();
@@ -259,8 +382,14 @@ package tb_event_model_pkg;
                records_done, checks, errors);
       $display("%s: %0d duplicates, %0d truncated, %0d timeouts, %0d stale, %0d tag errors", name,
                duplicates_expected, truncated_seen, timeouts_seen, stale_seen, tag_errors_seen);
-      $display("%s: %0d empty, %0d coalesced, %0d adjacent-column pairs kept, %0d watchdog checks",
-               name, empty_seen, coalesced_seen, adjacent_seen, timeout_checked);
+      $display("%s: %0d empty, %0d coalesced, %0d adjacent-column pairs kept", name, empty_seen,
+               coalesced_seen, adjacent_seen);
+      $display("%s: %0d recoveries (%0d watchdog, %0d tag, %0d of them in slot 1, %0d on a token)",
+               name, recoveries, watchdog_endings, foreign_endings, second_slot_endings,
+               token_endings);
+      $display("%s: held at R %0d tagged, %0d empty, %0d runs, at most %0d; %0d beats dropped",
+               name, flushed_tagged, flushed_empty, flushed_runs, most_held, dropped_beats);
+      $display("%s: %0d recoveries with the output held back", name, held_back_recoveries);
     endfunction
   endclass
 

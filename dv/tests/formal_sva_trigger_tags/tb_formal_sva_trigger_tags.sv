@@ -19,9 +19,13 @@ module tb_formal_sva_trigger_tags;
   logic                         desc_ready;
   logic                         release_request;
   logic        [     TAG_W-1:0] release_pick;
+  logic                         recover_request;
+  int unsigned                  recover_permille;
   int unsigned                  tag_broadcasts;
   int unsigned                  releases;
   int unsigned                  empty_events;
+  int unsigned                  flushes;
+  int unsigned                  held_slots;  // issue slots inside a recovery window
 
   always #1 clk = ~clk;
 
@@ -38,7 +42,8 @@ module tb_formal_sva_trigger_tags;
       .latency_i        (latency),
       .desc_ready_i     (desc_ready),
       .release_request_i(release_request),
-      .release_pick_i   (release_pick)
+      .release_pick_i   (release_pick),
+      .recover_request_i(recover_request)
   );
 
   always @(posedge clk) begin
@@ -58,10 +63,13 @@ module tb_formal_sva_trigger_tags;
       end
     end
     release_pick <= TAG_W'(pick);
+    recover_request <= $urandom_range(999) < recover_permille;
     if (u_harness.rst_n) begin
       if (u_harness.bcast.trig_valid) tag_broadcasts++;
       if (u_harness.release_valid) releases++;
       if (u_harness.empty_event) empty_events++;
+      if (u_harness.bcast.flush) flushes++;
+      if (u_harness.empty_event && u_harness.window_last_q) held_slots++;
     end
   end
 
@@ -72,6 +80,7 @@ module tb_formal_sva_trigger_tags;
     trigger_percent = 50;
     release_percent = 5;
     ready_percent = 50;
+    recover_permille = 5;
     while (cycle < CYCLES) begin
       @(posedge clk);
       cycle++;
@@ -80,11 +89,13 @@ module tb_formal_sva_trigger_tags;
         release_percent = $urandom_range(30, 1);
         ready_percent = $urandom_range(100, 0);
         latency = LATENCY_W'($urandom_range(100, MIN_LATENCY));
+        recover_permille = $urandom_range(40, 0);
       end
     end
-    $display("%0d tagged broadcasts, %0d releases, %0d empty events", tag_broadcasts, releases,
-             empty_events);
-    if (tag_broadcasts < 1000 || releases < 1000 || empty_events < 100) begin
+    $display("%0d tagged broadcasts, %0d releases, %0d empty events, %0d flushes, %0d held slots",
+             tag_broadcasts, releases, empty_events, flushes, held_slots);
+    if (tag_broadcasts < 1000 || releases < 1000 || empty_events < 100 || flushes < 100
+        || held_slots < 100) begin
       $display("FAIL: too little traffic");
       quiet = 1'b1;
     end

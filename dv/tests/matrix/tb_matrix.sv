@@ -71,10 +71,13 @@ module tb_matrix;
   int unsigned noise_percent = 0;  // discriminator noise for the hit-OR phase
   bit random_pulses = 1'b0;
 
+  longint target_of[MAX_TAGS];  // crossing of each tag in flight
+
   function automatic void issue_trigger(longint at, longint target, int unsigned tag);
     int unsigned slot;
     slot = target % HISTORY;
     triggered[slot] = 1'b1;
+    target_of[tag] = target;
     for (int column = 0; column < CORE_COLS; column++) begin
       for (int row = 0; row < CORE_ROWS; row++) begin
         for (int region = 0; region < REGIONS; region++) begin
@@ -196,6 +199,7 @@ module tb_matrix;
     bcast.bx_strobe = 1'b0;
     bcast.expire_valid = 1'b0;
     bcast.trig_valid = 1'b0;
+    bcast.flush = 1'b0;
     bcast.tot_limit = '0;
     bcast.tw_enable = 1'b0;
     bcast.pixcfg.op = PIXCFG_NONE;
@@ -246,9 +250,13 @@ module tb_matrix;
             u_matrix.g_column[column].u_column.u_head.trig_valid_q ==
               sent[clock_count-BCAST_LATENCY].trig_valid && (!sent[clock_count-BCAST_LATENCY]
               .trig_valid || u_matrix.g_column[column].u_column.u_head.trig_tag_q ==
-              sent[clock_count-BCAST_LATENCY].trig_tag),
+              sent[clock_count-BCAST_LATENCY].trig_tag) &&
+              u_matrix.g_column[column].u_column.u_head.flush_q ==
+              sent[clock_count-BCAST_LATENCY].flush,
             $sformatf(
-            "column head %0d trigger differs from bcast_i %0d clocks earlier", column, BCAST_LATENCY
+            "column head %0d trigger or flush differs from bcast_i %0d clocks earlier",
+            column,
+            BCAST_LATENCY
             ));
         latency_checked++;
       end
@@ -375,6 +383,49 @@ module tb_matrix;
   int unsigned tokens_seen = 0;
   int unsigned token_count[MAX_TAGS];  // columns that delivered the token, per tag
 
+  // FLUSH MODEL
+  // Words that moved on the edge that ends A left before the flush. Every
+  // other expected word goes with it, and every tag in flight returns.
+  longint flush_crossing = -1;
+  int unsigned flushed_words = 0;
+  int unsigned kept_records = 0;  // records of crossings before a flush, read after it
+  int unsigned flush_met_words = 0;
+  int unsigned flush_met_stall = 0;
+  int unsigned flush_cleared = 0;
+  bit flush_after = 1'b0;
+
+  function automatic void apply_flush();
+    bit in_flight[MAX_TAGS];
+    for (int column = 0; column < CORE_COLS; column++) begin
+      foreach (expected[column][index]) begin
+        if (expected[column][index].token) begin
+          in_flight[expected[column][index].tag] = 1'b1;
+        end else begin
+          occupancy[column][expected[column][index].core_row][expected[column][index].region]--;
+          flushed_words++;
+        end
+      end
+      flush_met_words += expected[column].size() > 1;
+      flush_met_stall += col_valid[column] && !col_ready[column];
+      expected[column].delete();
+    end
+    for (int tag = 0; tag < MAX_TAGS; tag++) begin
+      if (in_flight[tag]) begin
+        token_count[tag] = 0;
+        free_tags.push_back(tag);
+      end
+    end
+    flush_crossing = (clock_count - ORIGIN) / PHASES;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && flush_after) begin
+      check(col_valid == '0, $sformatf("column valid %b in the clock after a flush", col_valid));
+      flush_cleared++;
+    end
+    flush_after <= rst_n && clock_count == flush_edge;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int column = 0; column < CORE_COLS; column++) begin
@@ -397,11 +448,15 @@ module tb_matrix;
             end
           end else begin
             records_seen++;
+            kept_records += target_of[col_word[column].tag] < flush_crossing;
             if (col_word[column].core_row < CORE_ROWS) begin
               occupancy[column][col_word[column].core_row][col_word[column].region]--;
             end
           end
         end
+      end
+      if (clock_count == flush_edge) begin
+        apply_flush();
       end
     end
   end
@@ -587,10 +642,37 @@ module tb_matrix;
     ready_percent = 100;
     drain(20_000);
     check_loss();
+
+    // Flush behind stalled columns, then traffic with a flush every few
+    // dozen crossings and the entries of untriggered crossings kept through it
+    density = 4 * READOUT_DENSITY;
+    trigger_percent = 100;
+    ready_percent = 0;
+    random_pulses = 1'b1;
+    wait_crossings(NUM_TAGS);
+    trigger_percent = 0;
+    wait_crossings(4);
+    check(col_valid != '0, "no column waits before the flush");
+    flush_readout(0);
+    density = READOUT_DENSITY;
+    trigger_percent = 40;
+    ready_percent = 70;
+    repeat (CROSSINGS / 50) begin
+      wait_crossings($urandom_range(20, 60));
+      flush_readout(3 * PHASES);
+    end
+    random_pulses   = 1'b0;
+    trigger_percent = 0;
+    wait_crossings(EXPIRY + 4);
+    ready_percent = 100;
+    drain(20_000);
+    check_loss();
     check(corrections == upsets, $sformatf(
           "%0d corrections reported for %0d upsets", corrections, upsets));
     check(responses.size() == 0, "configuration reads left unanswered");
 
+    $display("flush: %0d flushes, %0d words dropped, %0d kept records, %0d busy and %0d stalled",
+             flushes, flushed_words, kept_records, flush_met_words, flush_met_stall);
     finish_test($sformatf(
                 "matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d records",
                 latency_checked,
@@ -600,7 +682,9 @@ module tb_matrix;
                 records_seen
                 ),
                 latency_checked != 0 && landings_checked != 0 && reads_checked != 0 && tokens_seen != 0 &&
-                    reads_unanswerable != 0 && records_seen != 0);
+                    reads_unanswerable != 0 && records_seen != 0 && flushes > 5 &&
+                    flush_cleared == flushes && flushed_words != 0 && kept_records != 0 &&
+                    flush_met_stall != 0);
   end
 
 endmodule

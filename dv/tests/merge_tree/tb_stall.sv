@@ -5,6 +5,7 @@ module tb_stall #(
     input  logic        clk_i,
     input  logic        rst_ni,
     input  int unsigned stall_percent,
+    input  logic        flush_i,        // empties the stage, as a recovery does
     input  logic        in_valid_i,
     input  T            in_i,
     output logic        in_ready_o,
@@ -29,6 +30,9 @@ module tb_stall #(
       accept_q <= 1'b0;
       offer_q  <= 1'b0;
       shown_q  <= 1'b0;
+    end else if (flush_i) begin
+      fill_q  <= 0;
+      shown_q <= 1'b0;
     end else begin
       logic [1:0] fill;
       T           entries[2];

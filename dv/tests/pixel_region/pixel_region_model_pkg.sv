@@ -13,6 +13,7 @@ package pixel_region_model_pkg;
     bit              trig_valid;
     int              trig_stamp;
     int              trig_tag;
+    bit              flush;
     int              tot_limit;
     bit              tw_enable;
     int              tw_threshold;
@@ -64,6 +65,9 @@ package pixel_region_model_pkg;
     int           association_releases;
     int           truncations;
     int           dropped_codes;
+    int           flushes;
+    int           flushed_entries;
+    int           kept_by_flush;
 
     function new(int depth);
       this.depth = depth;
@@ -150,13 +154,28 @@ package pixel_region_model_pkg;
       sample        = in.discriminator & in.enable;
 
       // TRIGGER MATCH AND EXPIRY
-      trigger_index = in.trig_valid ? find_untriggered(in.trig_stamp) : -1;
+      // A trigger in the clock of a flush is ignored.
+      trigger_index = (in.trig_valid && !in.flush) ? find_untriggered(in.trig_stamp) : -1;
       expire_index  = in.expire_valid ? find_untriggered(in.expire_stamp) : -1;
       if (expire_index >= 0 && expire_index == trigger_index) expire_index = -1;
       if (expire_index >= 0) begin
         gone[expire_index] = 1;
         expired_now = 1;
         expiries++;
+      end
+
+      // FLUSH
+      // Every triggered entry goes without a record. Untriggered entries stay.
+      if (in.flush) begin
+        flushes++;
+        foreach (old[i]) begin
+          if (old[i].triggered) begin
+            gone[i] = 1;
+            flushed_entries++;
+          end else begin
+            kept_by_flush++;
+          end
+        end
       end
 
       // READOUT

@@ -147,6 +147,12 @@ module tb_pixel_region;
   bit                     early_triggers = 1'b0;
   bit                     stray_expiry = 1'b0;
 
+  // FLUSHES
+  longint                 flush_queue                       [       $];
+  bit                     flush_with_trigger = 1'b0;
+  int                     flush_permille = 0;
+  longint                 flush_readers = 0;
+
   // READER KNOBS AND STATE
   bit                     reader_hold = 1'b0;
   bit               [7:0] read_phases = 8'hFF;
@@ -333,6 +339,7 @@ module tb_pixel_region;
       step.trig_valid    = seen.bcast.trig_valid;
       step.trig_stamp    = int'(seen.bcast.trig_stamp);
       step.trig_tag      = int'(seen.bcast.trig_tag);
+      step.flush         = seen.bcast.flush;
       step.tot_limit     = int'(seen.bcast.tot_limit);
       step.tw_enable     = seen.bcast.tw_enable;
       step.tw_threshold  = int'(seen.bcast.tw_threshold);
@@ -452,8 +459,17 @@ module tb_pixel_region;
         enable_next = enable_setting;
       end
 
+      if (phase == 0 && flush_permille > 0 && $urandom_range(999) < flush_permille) begin
+        flush_queue.push_back(clock_at(crossing, $urandom_range(PHASES - 1)));
+      end
+      if (flush_queue.size() > 0 && flush_queue[0] <= cycle) begin
+        void'(flush_queue.pop_front());
+        next.flush = 1'b1;
+      end
+
+      // The periphery sends no trigger in the clock of a flush.
       if (trigger_queue.size() > 0 && trigger_queue[0].clock <= cycle &&
-          crossing != last_trigger_crossing) begin
+          crossing != last_trigger_crossing && (!next.flush || flush_with_trigger)) begin
         trigger_request_t request = trigger_queue.pop_front();
         next.trig_valid = 1'b1;
         next.trig_stamp = STAMP_W'(request.target);
@@ -477,6 +493,16 @@ module tb_pixel_region;
 
     task run_reader();
       int next_phase = phase_of(cycle + 1);
+      // A flush ends the token held and every token not yet taken.
+      if (seen.bcast.flush) begin
+        if (reader_busy) flush_readers++;
+        foreach (tokens[i]) tag_busy[tokens[i].tag] = 1'b0;
+        tokens.delete();
+        reader_busy = 1'b0;
+        read_next = 1'b0;
+        read_active_next = 1'b0;
+        return;
+      end
       if (hold_per_100k > 0 && random_hold == 0 && $urandom_range(99_999) < hold_per_100k) begin
         random_hold = $urandom_range(3000, 100);
       end
@@ -530,6 +556,7 @@ module tb_pixel_region;
     function bit quiet();
       longint window = now_crossing() - latency - EXPIRY_MARGIN - 1;
       return plans_done() && trigger_queue.size() == 0 && tokens.size() == 0 &&
+          flush_queue.size() == 0 &&
           model.entries.size() == 0 && expire_queue.size() == 0 && next_expire > window;
     endfunction
 
@@ -539,6 +566,7 @@ module tb_pixel_region;
       random_hits = 1'b0;
       random_triggers = 1'b0;
       stray_expiry = 1'b0;
+      flush_permille = 0;
       hold_per_100k = 0;
       random_hold = 0;
       reader_hold = 1'b0;
@@ -989,6 +1017,55 @@ module tb_pixel_region;
       tw_enable_setting = 1'b1;
     endtask
 
+    // DIRECTED: FLUSH WITH A READ UNDER WAY, THEN THE ENTRIES IT KEPT
+    task directed_flush();
+      longint n;
+      longint readers_before;
+      settle();
+      latency = 60;
+      expire_phase = 3;
+      tot_limit_setting = 0;
+      tw_enable_setting = 1'b1;
+      tw_threshold_setting = 3;
+      readers_before = flush_readers;
+      n = now_crossing() + 10;
+      add_pulse(0, n, 20);  // A, triggered at once, still counting at the flush
+      add_pulse(1, n + 1, 1);  // B, small, linked to A
+      add_pulse(2, n + 3, 9);  // C, large, not triggered
+      add_pulse(3, n + 4, 2);  // D, small, linked to C
+      request_trigger(clock_at(n + 2, 3), n);
+      flush_queue.push_back(clock_at(n + 5, 4));
+      wait_crossing(n + 6);
+      directed_checks++;
+      expect_equal(flush_readers - readers_before, 1, "flushes that met the reader of A");
+      expect_equal(model.entries.size(), 3, "entries kept by the flush");
+      request_trigger(clock_at(n + 8, 1), n + 1);
+      request_trigger(clock_at(n + 9, 1), n + 3);
+      request_trigger(clock_at(n + 10, 1), n + 4);
+      request_trigger(clock_at(n + 11, 1), n);
+      settle();
+      expect_record(n, 4'b0000, '{0, 0, 0, 0}, "flushed entry");
+      expect_record(n + 1, 4'b0010, '{0, 1, 0, 0}, "entry linked to a flushed one");
+      expect_record(n + 3, 4'b1100, '{0, 0, 9, 2}, "kept entry with its walked hit");
+      expect_record(n + 4, 4'b0000, '{0, 0, 0, 0}, "kept entry emptied by the walk");
+
+      // a trigger in the clock of the flush is ignored, and the entry is read later
+      latency = 40;
+      n = now_crossing() + 10;
+      add_pulse(1, n, 3);
+      flush_with_trigger = 1'b1;
+      request_trigger(clock_at(n + 3, 2), n);
+      flush_queue.push_back(clock_at(n + 3, 2));
+      wait_crossing(n + 4);
+      flush_with_trigger = 1'b0;
+      directed_checks++;
+      expect_equal(model.entries.size(), 1, "entries after a trigger that met the flush");
+      expect_equal(dut.triggered, 0, "triggered entries after a trigger that met the flush");
+      request_trigger(clock_at(n + 6, 2), n);
+      settle();
+      expect_record(n, 4'b0010, '{0, 3, 0, 0}, "entry triggered after the flush");
+    endtask
+
     // RANDOM PHASES
     task random_phase(int index);
       int draw = $urandom_range(99);
@@ -1008,13 +1085,15 @@ module tb_pixel_region;
       early_triggers = $urandom_range(2) == 0;
       stray_expiry = $urandom_range(4) == 0;
       hold_per_100k = $urandom_range(1) ? 20 : 0;
+      flush_permille = ($urandom_range(2) != 0) ? $urandom_range(10, 2) : 0;
       stale_limit = (early_triggers && $urandom_range(1)) ? $urandom_range(60, 4) :
           STALE_WAIT * PHASES;
       read_delay_max = $urandom_range(6);
       $display("random phase %0d: latency %0d, ToT limit %0d, walk %0d threshold %0d", index,
                latency, tot_limit_setting, tw_enable_setting, tw_threshold_setting);
-      $display("  hits %0d, triggers %0d, early %0d, stray expiry %0d, stale limit %0d",
-               hit_permille, trigger_permille, early_triggers, stray_expiry, stale_limit);
+      $display("  hits %0d, triggers %0d, early %0d, stray expiry %0d, stale limit %0d, flush %0d",
+               hit_permille, trigger_permille, early_triggers, stray_expiry, stale_limit,
+               flush_permille);
       random_hits = 1'b1;
       random_triggers = 1'b1;
       stop = now_crossing() + 3000;
@@ -1112,6 +1191,8 @@ module tb_pixel_region;
     env.directed_stamp_reuse();
     $display("directed: latency sweep at crossing %0d", env.now_crossing());
     env.directed_latency_sweep();
+    $display("directed: flush at crossing %0d", env.now_crossing());
+    env.directed_flush();
     for (int i = 0; i < 10; i++) env.random_phase(i);
     env.settle();
 
@@ -1123,9 +1204,12 @@ module tb_pixel_region;
         "model: %0d entries, %0d trigger_matches, %0d expiries, %0d moved hits, %0d released by walk",
         model.allocations, model.trigger_matches, model.expiries, model.moved_hits,
         model.association_releases);
+    $display("flush: %0d flushes, %0d entries released, %0d kept, %0d met a reader", model.flushes,
+             model.flushed_entries, model.kept_by_flush, flush_readers);
     if (errors != 0) $fatal(1, "%0d failures", errors);
     if (checks == 0 || records_checked == 0 || directed_checks == 0 || model.moved_hits == 0 ||
-        model.lost_total == 0 || stale_records == 0) begin
+        model.lost_total == 0 || stale_records == 0 || model.flushed_entries == 0 ||
+        model.kept_by_flush == 0 || flush_readers < 2) begin
       $fatal(1, "FAIL: the test did not exercise the region");
     end
     $display("TEST PASSED");

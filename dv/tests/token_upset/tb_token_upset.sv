@@ -92,6 +92,7 @@ module tb_token_upset;
       .rst_ni       (rst_n),
       .trig_valid_i (trig_valid),
       .trig_tag_i   (trig_tag),
+      .flush_i      (1'b0),
       .token_valid_o(bus_valid[0]),
       .token_word_o (bus_word[0]),
       .token_ready_i(bus_ready[0]),
@@ -119,6 +120,7 @@ module tb_token_upset;
     omr_column_stage u_stage (
         .clk_i        (clk),
         .rst_ni       (core_rst_n),
+        .flush_i      (1'b0),
         .hold_i       (hold_q[row]),
         .up_valid_i   (bus_valid[row]),
         .up_word_i    (bus_word[row]),
@@ -203,6 +205,7 @@ module tb_token_upset;
     ) u_fifo (
         .clk_i       (clk),
         .rst_ni      (rst_n),
+        .flush_i     (1'b0),
         .col_valid_i (leaf_col_valid[column]),
         .col_word_i  (leaf_col_word[column]),
         .col_ready_o (leaf_col_ready[column]),
@@ -218,6 +221,7 @@ module tb_token_upset;
   ) u_tree (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .flush_i     ('0),
       .leaf_valid_i(leaf_valid),
       .leaf_i      (leaf),
       .leaf_ready_o(leaf_ready),
@@ -237,6 +241,7 @@ module tb_token_upset;
       .desc_i          (desc),
       .desc_coalesced_i(1'b0),
       .desc_ready_o    (desc_ready),
+      .desc_count_i    ('0),
       .root_valid_i    (root_valid),
       .root_i          (root),
       .root_ready_o    (root_ready),
@@ -245,6 +250,8 @@ module tb_token_upset;
       .evt_ready_i     (evt_ready),
       .release_valid_o (release_valid),
       .release_tag_o   (release_tag),
+      .recover_o       (),
+      .flush_i         (1'b0),
       .event_limit_i   ('0),
       .watchdog_limit_i('0),
       .truncated_o     (),

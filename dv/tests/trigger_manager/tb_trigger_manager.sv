@@ -27,7 +27,8 @@ module tb_trigger_manager;
   parameter int unsigned MAX_LATENCY = 500;
 
   localparam longint WATCHDOG_CLOCKS = 4_000_000;
-  localparam int UPSET_TARGETS = 11;
+  localparam int UPSET_TARGETS = 12;
+  localparam int FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
 
   typedef enum int {
     FRAME_IDLE,
@@ -48,28 +49,31 @@ module tb_trigger_manager;
   } release_t;
 
   // DUT
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
-  logic        [   PHASE_W-1:0] phase;
-  logic                         bx_strobe;
-  logic                         bx_clk;
-  logic                         trigger_valid = 1'b0;
-  logic        [ PATTERN_W-1:0] trigger_pattern = '0;
-  logic        [TRIG_TAG_W-1:0] trigger_tag = '0;
-  logic                         ecr = 1'b0;
-  logic                         bcr = 1'b0;
-  logic        [ LATENCY_W-1:0] latency = LATENCY_W'(MAX_LATENCY);
-  bcast_t                       bcast;
-  logic                         desc_valid;
-  event_desc_t                  desc;
-  logic                         desc_coalesced;
-  logic                         desc_ready = 1'b0;
-  logic                         release_valid = 1'b0;
-  logic        [     TAG_W-1:0] release_tag = '0;
-  logic                         empty_event;
-  logic        [    L1ID_W-1:0] l1id;
-  logic        [    BCID_W-1:0] bcid;
-  logic                         seu;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic        [     PHASE_W-1:0] phase;
+  logic                           bx_strobe;
+  logic                           bx_clk;
+  logic                           trigger_valid = 1'b0;
+  logic        [   PATTERN_W-1:0] trigger_pattern = '0;
+  logic        [  TRIG_TAG_W-1:0] trigger_tag = '0;
+  logic                           ecr = 1'b0;
+  logic                           bcr = 1'b0;
+  logic        [   LATENCY_W-1:0] latency = LATENCY_W'(MAX_LATENCY);
+  bcast_t                         bcast;
+  logic                           desc_valid;
+  event_desc_t                    desc;
+  logic                           desc_coalesced;
+  logic                           desc_ready = 1'b0;
+  logic                           release_valid = 1'b0;
+  logic        [       TAG_W-1:0] release_tag = '0;
+  logic        [FIFO_COUNT_W-1:0] desc_count;
+  logic                           recover = 1'b0;
+  logic                           flush_ahead;
+  logic                           empty_event;
+  logic        [      L1ID_W-1:0] l1id;
+  logic        [      BCID_W-1:0] bcid;
+  logic                           seu;
 
   always #5 clk = ~clk;
 
@@ -95,6 +99,9 @@ module tb_trigger_manager;
       .desc_ready_i     (desc_ready),
       .release_valid_i  (release_valid),
       .release_tag_i    (release_tag),
+      .desc_count_o     (desc_count),
+      .recover_i        (recover),
+      .flush_ahead_o    (flush_ahead),
       .empty_event_o    (empty_event),
       .l1id_o           (l1id),
       .bcid_o           (bcid),
@@ -118,12 +125,13 @@ module tb_trigger_manager;
   bit                       release_hold = 1'b0;
   int                       release_min = 8;
   int                       release_max = 64;
+  int                       recover_permille = 0;  // chance per clock of a recovery
   int                       frame_offset = 0;
-  frame_cmd_t               frames                                               [       $];
-  release_t                 releases                                             [       $];
+  frame_cmd_t               frames                                                  [       $];
+  release_t                 releases                                                [       $];
 
   // independent checks
-  bit                       in_flight                                            [MAX_TAGS];
+  bit                       in_flight                                               [MAX_TAGS];
   bit                       expire_seen = 1'b0;
   logic       [STAMP_W-1:0] expire_last;
   bit                       l1id_started = 1'b0;
@@ -136,7 +144,7 @@ module tb_trigger_manager;
   task automatic check_reset_outputs();
     `TM_CHECK(bcast == '0, "bcast not zero in reset");
     `TM_CHECK(!bx_clk && !bx_strobe, "crossing clock active in reset");
-    `TM_CHECK(!desc_valid && !empty_event && !seu, "pulse or valid in reset");
+    `TM_CHECK(!desc_valid && !empty_event && !seu && !flush_ahead, "pulse or valid in reset");
   endtask
 
   task automatic check_outputs();
@@ -164,6 +172,12 @@ module tb_trigger_manager;
         "overlay fields not zero");
     `TM_CHECK(empty_event == model.empty_event, "empty_event");
     `TM_CHECK(desc_valid == (model.queue.size() > 0), "desc_valid");
+    `TM_CHECK(desc_count == FIFO_COUNT_W'(model.queue.size()), $sformatf(
+              "desc_count %0d, expected %0d", desc_count, model.queue.size()));
+    `TM_CHECK(bcast.flush == model.flush, $sformatf(
+              "flush %0b, expected %0b in phase %0d", bcast.flush, model.flush, model.phase));
+    `TM_CHECK(flush_ahead == model.flush_ahead, $sformatf(
+              "flush_ahead %0b, expected %0b", flush_ahead, model.flush_ahead));
     `TM_CHECK(l1id == model.l1id, $sformatf("l1id %0d, expected %0d", l1id, model.l1id));
     `TM_CHECK(bcid == model.bcid, $sformatf("bcid %0d, expected %0d", bcid, model.bcid));
     `TM_CHECK(seu == seu_expected, $sformatf(
@@ -225,7 +239,8 @@ module tb_trigger_manager;
       if (in.ecr || in.trigger) ecr_last = in.ecr;
     end
 
-    in.ready = ($urandom_range(99) < ready_percent);
+    in.ready   = ($urandom_range(99) < ready_percent);
+    in.recover = model.can_recover() && ($urandom_range(999) < recover_permille);
 
     if (!release_hold && releases.size() > 0 && releases[0].due <= cycle) begin
       release_t head = releases.pop_front();
@@ -242,6 +257,7 @@ module tb_trigger_manager;
     desc_ready      = in.ready;
     release_valid   = in.release_valid;
     release_tag     = TAG_W'(in.release_tag);
+    recover         = in.recover;
 
     model.step(in, pop, popped);
 
@@ -268,6 +284,7 @@ module tb_trigger_manager;
     bcr           = 1'b0;
     desc_ready    = 1'b0;
     release_valid = 1'b0;
+    recover       = 1'b0;
   endtask
 
   // A reset clears the model, the pending releases and the builder side.
@@ -380,6 +397,7 @@ module tb_trigger_manager;
     release_hold = 1'b0;
     release_min = 8;
     release_max = 64;
+    recover_permille = 0;
     frame_offset = $urandom_range(3);
     apply_reset(4);
     model.clear_coverage();
@@ -390,6 +408,11 @@ module tb_trigger_manager;
         "  %s: %0d tagged, %0d empty, %0d runs opened, %0d extended, %0d dropped, %0d deferred",
         name, model.tagged_events, model.empty_events, model.runs_opened, model.runs_extended,
         model.dropped, model.closures_deferred);
+    if (model.flushes > 0) begin
+      $display("  %s: %0d flushes, %0d held issues, %0d held releases, %0d taken after a window",
+               name, model.flushes, model.held_issues, model.released_held,
+               model.taken_after_window);
+    end
   endtask
 
   task automatic require(bit condition, string what);
@@ -545,7 +568,8 @@ module tb_trigger_manager;
   task automatic scenario_seu();
     start("one upset per copy of every triplicated register", random_latency());
     ready_percent = 60;
-    release_max   = 200;
+    release_max = 200;
+    recover_permille = 30;
     send_random(400, 60, 5, 5);
     for (int target = 0; target < UPSET_TARGETS; target++) begin
       for (int copy = 0; copy < 3; copy++) begin
@@ -564,6 +588,7 @@ module tb_trigger_manager;
           7: `TM_UPSET(dut.u_out_reg, copy, index)
           8: `TM_UPSET(dut.u_tag_pool.u_free_reg, copy, index)
           9: `TM_UPSET(dut.u_tag_pool.u_candidate_reg, copy, index)
+          10: `TM_UPSET(dut.u_recovery_reg, copy, index)
           default: `TM_UPSET(dut.u_event_fifo.u_pointer_reg, copy, index)
         endcase
         seu_expected = 1'b1;
@@ -598,8 +623,29 @@ module tb_trigger_manager;
     drain();
   endtask
 
+  // Recoveries under sustained triggers, with tags held by the builder and
+  // returned inside the windows, and with the FIFO near its run threshold.
+  task automatic scenario_recovery();
+    start("watchdog recoveries", random_latency());
+    release_min = 1;
+    release_max = 3 * NUM_TAGS;
+    recover_permille = 25;
+    repeat (600) send(FRAME_TRIGGER, random_pattern());
+    wait_frames_sent();
+    require(model.flushes > 20, "recoveries");
+    require(model.held_issues > 20, "crossings issued empty with a tag free");
+    require(model.released_held > 20, "tags returned inside a window");
+    require(model.taken_after_window > 5, "tags granted in the first slot after A");
+    ready_percent = 10;
+    recover_permille = 40;
+    send_random(200, 90, 3, 3);
+    wait_frames_sent();
+    drain();
+  endtask
+
   task automatic scenario_random();
     start("random traffic", random_latency());
+    recover_permille = 2;
     for (int phase_index = 0; phase_index < 12; phase_index++) begin
       ready_percent = $urandom_range(100, 0);
       release_min   = $urandom_range(40, 1);
@@ -654,6 +700,10 @@ module tb_trigger_manager;
     if (all || $test$plusargs("run_reset")) begin
       scenario_reset();
       finish("reset");
+    end
+    if (all || $test$plusargs("run_recovery")) begin
+      scenario_recovery();
+      finish("recovery");
     end
     if (all || $test$plusargs("run_random")) begin
       scenario_random();

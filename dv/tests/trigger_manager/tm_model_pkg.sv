@@ -8,6 +8,8 @@ package tm_model_pkg;
   localparam int RUN_RESERVE = 8;
   localparam int RUN_MAX = (1 << L1ID_W) - 1;
   localparam int STAMPS = 1 << STAMP_W;
+  localparam int FLUSH_PHASE = 5;  // launch phase of the recovery flush
+  localparam int FLUSH_DEPTH = BCAST_LATENCY;  // signed, since_flush is -1 when idle
 
   typedef struct {
     event_desc_t desc;
@@ -24,6 +26,7 @@ package tm_model_pkg;
     bit                  ready;
     bit                  release_valid;
     int                  release_tag;
+    bit                  recover;        // the builder starts a recovery, this clock is R
   } tm_inputs_t;
 
   function automatic int wrap_stamp(longint value);
@@ -59,12 +62,20 @@ package tm_model_pkg;
     int run_count;
     tm_entry_t queue[$];
 
+    // WATCHDOG RECOVERY
+    // Flush in the first phase 5 after R for one clock (L), at the matrix
+    // and the readout BCAST_LATENCY clocks later (A). No tag from R to A.
+    bit flush_pending;
+    int since_flush;  // clocks since L, kept one crossing past A, else -1
+
     // PULSES AFTER THE LATEST EDGE
     bit trig_valid;
     int trig_stamp;
     int trig_tag;
     longint trig_crossing;
     bit empty_event;
+    bit flush;  // on the spine
+    bit flush_ahead;  // the clock before A
 
     // COVERAGE
     int tagged_events;
@@ -80,6 +91,10 @@ package tm_model_pkg;
     int max_run;
     int take_with_release;  // a tag taken on the edge that returns another
     int first_crossing_frames;  // trigger pulses in crossing 0
+    int flushes;
+    int held_issues;  // crossings issued in a window with a tag free
+    int released_held;  // tags returned in a window
+    int taken_after_window;  // tags granted in the first slot after A
 
     function new(int num_tags, int max_latency);
       this.num_tags = num_tags;
@@ -103,8 +118,22 @@ package tm_model_pkg;
       run_open = 0;
       run_count = 0;
       queue.delete();
-      trig_valid  = 0;
+      trig_valid = 0;
       empty_event = 0;
+      flush_pending = 0;
+      since_flush = -1;
+      flush = 0;
+      flush_ahead = 0;
+    endfunction
+
+    // R is never inside a window, so a clock is held when it is R or lies
+    // between R and A.
+    function bit window();
+      return flush_pending || flush || (since_flush >= 1 && since_flush <= FLUSH_DEPTH);
+    endfunction
+
+    function bit can_recover();
+      return !window();
     endfunction
 
     function void clear_coverage();
@@ -121,6 +150,10 @@ package tm_model_pkg;
       max_run = 0;
       take_with_release = 0;
       first_crossing_frames = 0;
+      flushes = 0;
+      held_issues = 0;
+      released_held = 0;
+      taken_after_window = 0;
     endfunction
 
     function int free_tags();
@@ -142,6 +175,8 @@ package tm_model_pkg;
       bit full = (count == EVENT_FIFO_DEPTH);
       bit nearly_full = (count >= EVENT_FIFO_DEPTH - RUN_RESERVE);
       bit free_next[MAX_TAGS] = free;
+      bit hold = in.recover || window();
+      bit after_window = (since_flush > FLUSH_DEPTH);
       longint target;
 
       trig_valid  = 0;
@@ -178,9 +213,11 @@ package tm_model_pkg;
             entry.desc.run_count = 1;
             entry.coalesced = 0;
             if (!nearly_full) begin
-              int tag = lowest_free();
+              int tag = hold ? -1 : lowest_free();
+              if (hold && lowest_free() >= 0) held_issues++;
               run_open = 0;
               if (tag >= 0) begin
+                if (after_window) taken_after_window++;
                 entry.desc.tag = TAG_W'(tag);
                 free_next[tag] = 0;
                 trig_valid = 1;
@@ -229,6 +266,7 @@ package tm_model_pkg;
       if (in.release_valid) begin
         free_next[in.release_tag] = 1;
         if (trig_valid) take_with_release++;
+        if (hold) released_held++;
       end
       free_before = free;
       free = free_next;
@@ -257,7 +295,18 @@ package tm_model_pkg;
         crossing++;
         bcid++;
       end
-      phase  = (phase + 1) % PHASES;
+      phase = (phase + 1) % PHASES;
+
+      // recovery flush, as it stands after this edge
+      if (since_flush >= 0) since_flush++;
+      if (since_flush > FLUSH_DEPTH + PHASES) since_flush = -1;
+      flush = (in.recover || flush_pending) && phase == FLUSH_PHASE;
+      flush_pending = (in.recover || flush_pending) && !flush;
+      if (flush) begin
+        since_flush = 0;
+        flushes++;
+      end
+      flush_ahead = (since_flush == FLUSH_DEPTH - 1);
 
       // expiry launched towards the regions is that of the next crossing
       target = crossing + 1 - in.latency - EXPIRY_MARGIN;
