@@ -82,6 +82,21 @@ unless every one of them is hit by ``make test``.
    * - ``c_truncated``, ``c_duplicate``, ``c_watchdog``, ``c_tag_error``
      - event builder
      - the four event flags
+   * - ``c_expired``, ``c_foreign_second``
+     - event builder
+     - an event ended by its watchdog count, a beat whose second record
+       carries another tag
+   * - ``c_flush_held_back``, ``c_flushed_run``
+     - event builder
+     - a recovery with the output back-pressured, a run entry closed by a
+       recovery
+   * - ``c_issue_held``
+     - trigger manager
+     - a trigger while the recovery holds the tag pool
+   * - ``c_flush_full``, ``c_flush_held``, ``c_flush_right_phase``
+     - end-of-column FIFO, merge node
+     - a flush into a full FIFO or node, into a held beat, and in the second
+       phase of a merge node
    * - ``c_depth_4``, ``c_depth_16``, ``c_tags_8``, ``c_tags_64``,
        ``c_latency_min``, ``c_latency_max``, ``c_non_square``,
        ``c_size_192x224``
