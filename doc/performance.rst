@@ -4,7 +4,9 @@ Performance
 The performance targets are measured by ``make perf``, which runs
 ``scripts/perf.sh``. It is not part of ``make test``, because its runs take
 from minutes to hours. Every figure in this note was measured by ``make perf``
-or by one of its benches on its own.
+or by one of its benches on its own. The sections ``region``, ``buffer``,
+``top`` and ``link`` can be run on their own, and ``PERF_OUT`` moves the output
+folder away from ``build/perf``.
 
 Workload
 --------
@@ -30,6 +32,9 @@ centre.
    * - time walk
      - a neighbour of 1 or 2 crossings fires one crossing late with 50 %
        probability
+   * - busy pixel
+     - a hit on a pixel that is high, or was high in the crossing before, is
+       dropped
    * - front end
      - ``FRONTEND`` reset value (ToT limit 15, association on, threshold 2)
    * - triggers
@@ -38,41 +43,72 @@ centre.
 Region buffer loss model
 ------------------------
 
-A region receives groups of entries as a Poisson process. A group is a run of
-entries opened in consecutive crossings, which happens when time walk puts
-part of a cluster into the next crossing. We mark each entry of a group as
-one of:
+Every crossing with leading edges in a region opens one entry. We mark each
+entry as one of:
 
-- ``L``, the first entry, held for ``D = LATENCY + EXPIRY_MARGIN`` = 511
-  crossings,
-- ``F``, a follower that keeps hits of its own and is also held for ``D``,
-- ``S``, a follower whose hits all move into the previous entry, so it is
-  released within a few crossings.
+- ``L``, an entry of a crossing that follows one without edges in the region,
+- ``F``, a follower that keeps hits of its own,
+- ``S``, a follower whose hits all move into the entry before it, so it is
+  released a few crossings later.
 
-The rate ``lambda_g`` of every group kind ``g`` per region and crossing is
-counted by the region bench from its cluster source, independently of the
-design. ``scripts/loss_model.py`` then solves a continuous-time Markov chain
-with SciPy. The state is ``(a, b)``, with ``a`` long entries held alone and
-``b`` pairs that arrived together, where ``a + 2b <= BUFFER_DEPTH``. An
-arriving group fills free places in order. An ``S`` member needs a free place
-but holds none, and members that find the buffer full are lost. Each single
-leaves at rate ``1/D``, and each pair leaves at rate ``1/D`` as one, because
-the two fixed holds end one crossing apart. The predicted loss is
+``L`` and ``F`` entries are held until expiry, which is ``D`` = 510 strobes
+(``LATENCY + EXPIRY_MARGIN - 1``). The region bench counts from its cluster
+source, independently of the design, the rate ``lambda`` of held entries per
+region and crossing, the rate ``p_k`` of pairs of held entries of one region
+``k`` = 1 to 32 crossings apart, and the share ``f`` of followers.
+``scripts/loss_model.py`` turns them into the load ``A = lambda D`` and the
+peakedness
 
 .. math::
 
-   P_{loss} = \frac{\sum_g \lambda_g \sum_s \pi_s B_g(s)}{\sum_g \lambda_g |g|}
+   Z = \frac{1}{\lambda} \Big( \lambda (1 - \lambda) + 2 \sum_{k=1}^{32}
+       \big(1 - \frac{k}{D}\big) \big(p_k - \lambda^2\big) \Big)
 
-where ``pi`` is the stationary distribution, ``B_g(s)`` the number of members
-of group ``g`` lost in state ``s`` and ``|g|`` its number of entries. With
-single arrivals only this is the Erlang B formula, which depends on the
-holding time through its mean alone. We keep the pairs together because a
-chain with independent departures predicts about 25 % less loss at 2.5 times
-the design rate than a simulation with fixed holding times.
+which is the variance over the mean of the number of held entries in a
+buffer without a limit. No pulse and its dead time last longer than 31
+crossings, so pairs further apart are independent. A first entry is lost with
+the Erlang B probability ``B`` at ``N / Z`` places and load ``A / Z``
+(Hayward's approximation), with ``N`` = 8 and the incomplete gamma function
+for a real number of places. A follower is lost when the entry before it took
+the last place or was lost, which happens with probability ``B (1 + N / A)``.
+The predicted overflow is ``(1 - f) B + f B (1 + N / A)``.
 
 The model picks three rate scales between 2.5 and 4 times the design rate at
 which it predicts 0.5 % to 5 % loss (the lowest, middle and highest of a grid
-in steps of 0.125).
+in steps of 0.125), from a short run at the design rate.
+
+Cause of the earlier bias
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first model was a Markov chain of Poisson group arrivals with exponential
+holding times. Every region run of ``make perf`` measured 6.5 % to 22 % less
+loss than it predicted. The bench was right and the model was wrong.
+
+- The bench counts what the model predicts. Its copy of the buffer rule,
+  applied to the entries of the cluster source, loses exactly the entries the
+  RTL loses, in the same crossings, and a lost entry takes every leading edge
+  of its crossing. Both count every entry after the warm-up. Without triggers
+  an entry leaves only by expiry, or by association for an ``S`` entry.
+- The cluster source is not Poisson over a hold. A busy pixel takes no new
+  hit, so a region that has just taken a cluster is partly blind for 4 to 31
+  crossings. The number of held entries then varies less than its mean (``Z``
+  of 0.95 to 0.99 in the runs below), while Poisson groups vary slightly more
+  than their mean because of the ``F`` pairs. Erlang loss at 8 places is steep
+  in ``Z``, and at ``Z`` = 1 the model predicts 6 % to 7 % more loss in the
+  runs below. The effect is larger at low load, which is why the bias fell
+  with the rate.
+- The chain's exponential holding times, in place of the fixed hold, added a
+  little more.
+
+We fixed the model by taking ``Z`` from the measured pair rates. Two further
+checks come with each region run. The bench samples the occupancy of a
+buffer without a limit after every strobe, whose variance over mean is ``Z``
+without the 32-crossing cut. A replica of the cluster source and the buffer
+rule in ``scripts/loss_model.py`` repeats each rate with 10^6 crossings, about
+half a minute each, which separates the model's own error from the
+statistics of the RTL runs. ``make perf`` holds the replica's rate of held
+entries against that of the RTL run (within 3 %), so the replica cannot drift
+away from the bench's cluster source unnoticed.
 
 Benches
 -------
@@ -88,41 +124,47 @@ Benches
      - entries lost to a full buffer, against the loss model
    * - ``tb_perf_buffer``
      - none, a model of every region buffer of the matrix
-     - inefficiency in triggered crossings at the design point
+     - inefficiency in triggered crossings at the design point and 1.5 times
+       the rate
+   * - ``tb_perf_top``
+     - ``omr_top`` at 8 x 8 and 48 x 2 cores
+     - hits of triggered crossings read out of the chip, column timing against
+       the link model
    * - ``tb_perf_link``
-     - full-size ``omr_periphery`` (56 columns, 32 tags)
+     - ``omr_periphery`` (full size, 8 x 8 and 48 x 2)
      - link payload, truncation, latency, loss at 1.5 times the rate
-   * - ``tb_perf_column``
-     - ``omr_column`` of 4 cores
-     - hits of triggered crossings read out of the RTL column
 
 The region bench counts a lost entry for every clock in which a region
-reports lost hits, and checks that it reports all leading edges of that
-crossing at once.
+reports lost hits. It fails unless the region reports all leading edges of
+that crossing at once and its buffer rule lost the same entries. Its overflow
+carries the standard error over ten batches of crossings.
 
-The inefficiency is region-local, but the RTL region simulates at about
-100,000 region-clocks per second, so a full column would take hours for
-20,000 triggers. ``tb_perf_buffer`` therefore applies the rules of the
-specification (one entry per crossing with leading edges, release at expiry,
+The inefficiency is region-local, and a full RTL chip is far too slow for
+20,000 triggers. ``tb_perf_buffer`` therefore applies the buffer rule of the
+region bench (one entry per crossing with leading edges, release at expiry,
 time-walk association) to all 43,008 regions of the matrix. An entry of a
 triggered crossing is held until its read, which is taken as 160 crossings
 (4 us) after the trigger, the latency target. A hit of a triggered crossing
 counts as lost when its entry, or the follower that would have moved it, found
-the buffer full. The region bench checks the same buffer rule on the RTL at
-raised rates, and ``tb_perf_column`` checks the readout of triggered crossings
-on a short RTL column.
+the buffer full.
+
+``tb_perf_top`` runs the chip with the cluster source on every pixel and the
+command stream of the link bench. It decodes the lanes and looks up every hit
+of a triggered crossing in its event, so hits lost anywhere count. A short run
+of 100 triggers gives its speed, and ``make perf`` runs the full 20,000
+triggers only if they fit in two hours, otherwise as many as fit in 90
+minutes. A shorter run is reported as a miss.
 
 The link bench drives the command input with sync frames and then one frame
 per four crossings, a trigger frame whenever one of its four crossings is
 triggered and an idle frame otherwise. A matrix model at the column interface
 answers every trigger broadcast. It draws the clusters of the triggered
 crossing and of the crossing before it, applies time-walk association, and
-offers each column its records in core-row and region order, one per clock,
-followed by the token. The first word of a column is offered
-``BCAST_LATENCY + TOKEN_DELAY + 2 * CORE_ROWS`` (120) clocks after the
-broadcast, allowing two clocks per core for the token, and every record
-delays the token by one clock. The lane words pass the receiver of the lane
-tests, and every event is decoded and compared with the records offered.
+queues each column's records in core-row and region order, followed by the
+token. Record ``i`` of a column is offered ``BCAST_LATENCY + TOKEN_DELAY +
+2 * CORE_ROWS + i`` clocks after the broadcast (120 clocks at full size),
+one word per clock. The lane words pass the receiver of the lane tests, and
+every event is decoded and compared with the records offered.
 
 - The payload fraction counts non-idle blocks in the slots between the first
   trigger and the last trailer, over four times the number of slots.
@@ -132,6 +174,14 @@ tests, and every event is decoded and compared with the records offered.
 - The 1.5 times run raises the hit rate and keeps 1 MHz of triggers.
   ``EVENT_LIMIT`` stays at zero, so a pass needs every event complete and
   none without a tag.
+
+The matrix model is calibrated against the RTL columns of ``tb_perf_top``.
+For every token of the chip the bench works out the clock at which the model
+would have sent it, with the same queue in broadcast order and no
+back-pressure. If a 48-core RTL column is ever later, ``make perf`` adds its
+largest lateness to the delay of the full-size link runs. The model then
+repeats each chip run with its size and trigger count, and the latency and
+payload of both are listed side by side.
 
 Results
 -------
@@ -149,19 +199,25 @@ Results
      - 0.0035 % (111 of 3,208,544 hits)
      - region model, 20,000 triggers, 797,867 crossings
      - pass
+   * - inefficiency on the RTL chip
+     - below 0.1 %, 20,000 triggers
+     - no hit lost, 1,794 hits in 459 triggers (8 x 8) and 1,184 in 243
+       (48 x 2)
+     - ``omr_top``, ``PERF_TOP_BUDGET`` of 600 s
+     - miss, too few triggers
    * - region overflow at 2.5 x
      - within 25 % of the model
-     - 0.645 %, model 0.829 % (-22 %)
+     - 0.753 % +- 10.4 %, model 0.795 % (-5.3 %)
      - 128 RTL regions, 60,000 crossings
      - pass
-   * - region overflow at 3.0 x
+   * - region overflow at 3.125 x
      - within 25 % of the model
-     - 1.725 %, model 2.005 % (-14 %)
+     - 1.856 % +- 5.0 %, model 2.011 % (-7.7 %)
      - 128 RTL regions, 60,000 crossings
      - pass
-   * - region overflow at 3.5 x
+   * - region overflow at 3.625 x
      - within 25 % of the model
-     - 3.546 %, model 3.794 % (-6.5 %)
+     - 3.593 % +- 2.8 %, model 3.855 % (-6.8 %)
      - 128 RTL regions, 60,000 crossings
      - pass
    * - payload at the design point
@@ -172,50 +228,58 @@ Results
    * - 99.9th-percentile latency
      - under 4 us
      - 3.225 us (median 1.15 us, largest 4.65 us)
-     - periphery, 20,000 triggers
+     - periphery, 20,000 triggers, column delay 121 clocks
      - pass
-   * - 1.5 x design rate
+   * - 1.5 x design rate, periphery
      - nothing lost but flagged truncations
      - 20,000 events complete, none empty or truncated, payload 67.2 %
      - periphery, 20,000 triggers
      - pass
+   * - 1.5 x design rate, region buffers
+     - nothing lost but flagged truncations
+     - 0.043 % of the hits of triggered crossings lost to overflow (2,072 of
+       4,801,554)
+     - region model, 20,000 triggers
+     - miss
 
-The RTL column of 4 cores found all 490 hits of 2,000 triggered crossings,
-with none missing or extra. A token left the empty column 26 clocks after
-the broadcast reached its foot, which the 120 clocks of the link model cover
-for 4 cores but were not checked against a 48-core column.
-
-Shorter region runs of 12,000 crossings at 3.0 and 3.5 times the rate gave
--22.7 % and -10.5 % against the model, with every lost hit matched to the
-leading edges of its crossing.
+The errors of the region runs are standard errors over ten batches. The
+replica gave -1.9 %, -2.5 % and -2.5 % against the model at the same three
+rates with 10^6 crossings each (+- 2.2 %, 0.9 % and 0.9 %), so the model
+predicts about 2 % too much loss. The RTL runs agree with that within their
+statistics, and two more RTL runs at 3.625 x with other seeds gave -2.9 % and
++1.9 %. The rates of held entries of bench and replica agreed within 1.2 %.
+``Z`` was 0.972 to 0.980 from the pair rates and 0.952 to 0.981 over a whole
+hold, and every loss of the RTL matched a loss of the buffer rule.
 
 Every event of both periphery runs was decoded from the lane words and
 matched record for record with the matrix model. At 1.5 times the rate the
 99.9th-percentile latency is 7.0 us, and the columns were held back for
-295,405 column-clocks, which the link bench does not turn into region
+296,271 column-clocks, which the link bench does not turn into region
 occupancy.
 
-Every region run measured less loss than the group model, by 6 to 23 %. The
-shortfall is seen on first entries as well as on followers, so it does not
-come from the group kinds alone, and its cause is open.
+In the region model at 1.5 times the rate, 57,641 of 126 million entries
+found the buffer full. The hits lost from triggered crossings are counted
+only in the loss counter, which the status block reports, and no event is
+flagged, so the target is missed there.
 
-The runs reported no failed comparison, but the RTL raised assertion
-failures around reset, which ``make perf`` reports as misses:
-
-- ``omr_periphery`` ``a_strobe_phase`` fails on the first clock after the
-  internal reset is released, and ``omr_lanes`` ``a_strobe_phase`` eight
-  clocks later.
-- In ``omr_column`` every readout raises ``a_wait_range`` and
-  ``a_no_match_after_token`` on the first clock edge while ``rst_ni`` is
-  held low.
+The RTL chip runs decoded every event and found every hit of a triggered
+crossing, with no extra hit, wrong ToT, flagged event or failed assertion. No
+column was stalled. Every token of the 8 x 8 chip came exactly when the link
+model would have sent it. In the 48 x 2 chip one token of 486 came one clock
+later, so the full-size link runs used a column delay of 121 clocks. Repeated
+with the same sizes and trigger counts, the link model gave p50, p999 and
+largest latencies of 375, 475 and 475 ns at 8 x 8 (chip 400, 475 and 475 ns)
+and 625, 725 and 725 ns at 48 x 2 (the same as the chip), and a payload within
+6 % of the chip's.
 
 Not run
 -------
 
-- The inefficiency was not measured on RTL at full height, because an RTL
-  column of 48 cores simulates at about 130 clocks per second.
-- The column delay of the link model was not calibrated against a full RTL
-  column.
+- The inefficiency was not measured on RTL over 20,000 triggers, because the
+  chip simulates at 281 clocks per second at 8 x 8 cores and 166 at 48 x 2, so
+  20,000 triggers take 6.3 and 10.7 hours.
+- The column calibration rests on 486 tokens of a 48-core column. A longer
+  run can find a later token, which would raise the column delay.
 - The region occupancy caused by column back-pressure at 1.5 times the rate
   was not measured.
 

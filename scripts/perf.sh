@@ -1,34 +1,47 @@
 #!/usr/bin/env bash
 # Usage: scripts/perf.sh [--quick] [region] [buffer] [top] [link], all sections by default
+# PERF_OUT replaces the output folder build/perf. PERF_TOP_LIMIT and
+# PERF_TOP_BUDGET replace the seconds allowed to the RTL chip runs.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
-out=$root/build/perf
+out=${PERF_OUT:-$root/build/perf}
 mkdir -p "$out"
 flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique"
+model=$root/scripts/loss_model.py
 
 triggers=20000
 region_crossings=60000
+replica_crossings=1000000
 full_limit=7200  # seconds an RTL chip run may take for the full trigger count
 top_budget=5400  # seconds of an RTL chip run that would take longer
 if [ "${1:-}" = "--quick" ]; then
   triggers=2000
   region_crossings=6000
+  replica_crossings=100000
   full_limit=600
   top_budget=600
   shift
 fi
+full_limit=${PERF_TOP_LIMIT:-$full_limit}
+top_budget=${PERF_TOP_BUDGET:-$top_budget}
 sections=" ${*:-region buffer top link} "
 
 failed=0
 summary=()
 
 report() {
-  summary+=("make perf: $1")
-  case "$1" in
+  local line="$*"
+  summary+=("make perf: $line")
+  case "$line" in
   *": PASS") ;;
   *) failed=1 ;;
   esac
+}
+
+# Figures kept for comparison, with no target of their own.
+note() {
+  summary+=("make perf: $*")
 }
 
 # A missing field leaves the expression unparsable, which is a miss.
@@ -39,7 +52,19 @@ verdict() {
 field() {
   awk -v tag="$2" -v key="$3" '$1 == "perf" && $2 == tag {
     for (i = 2; i < NF; i++) if ($i == key) { print $(i + 1); exit }
-  }' "$1"
+  }' "$1" 2>/dev/null
+}
+
+# Each output line of the loss model carries its own verdict.
+model_lines() {
+  local lines line
+  if lines=$(python3 "$model" "$@") && [ -n "$lines" ]; then
+    while IFS= read -r line; do
+      report "$line"
+    done <<<"$lines"
+  else
+    report "loss model $1 of $(basename "${!#}") failed: MISS"
+  fi
 }
 
 # build NAME VARIANT TOP LIBRARY [VERILATOR ARGUMENTS]
@@ -82,66 +107,99 @@ build() {
 }
 
 # run NAME VARIANT SEED LOG [PLUSARGS]
-# Assertions may not stop a run, so that its figures are still printed, but
-# each failed one is reported as a miss.
+# Assertions may not stop a run, so that its figures are still printed.
 run() {
-  local name=$1 variant=$2 seed=$3 log=$4 failures
+  local name=$1 variant=$2 seed=$3 log=$4
   shift 4
+  rm -f "$log"
   (cd "$out/$name" && timeout 14400 "./obj$variant/Vtb_perf_$name" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000000 "$@" >"$log" 2>&1)
-  failures=$(grep -c "Assertion failed" "$log")
-  if [ "$failures" -ne 0 ]; then
-    report "$(basename "$log") run: $failures assertion failures, first: $(grep -m 1 -o "Assertion failed in [^:]*" "$log"): MISS"
+}
+
+# A run passes when it printed TEST PASSED and nothing failed. Every failed
+# assertion is reported as a miss.
+finished() {
+  local log=$1 failures first
+  failures=$(grep -c "Assertion failed" "$log" 2>/dev/null)
+  if [ "${failures:-0}" -ne 0 ]; then
+    first=$(grep -m 1 -o "Assertion failed in [^:]*" "$log")
+    report "${log#"$out"/}: $failures assertion failures, first: $first: MISS"
   fi
-  if grep -q -E "^%Fatal|FAIL" "$log" || ! grep -q "^TEST PASSED" "$log"; then
-    grep -m 10 -E "FAIL|%Fatal" "$log"
+  if [ ! -f "$log" ] || grep -q -E "^%(Fatal|Error)|FAIL" "$log" || ! grep -q "^TEST PASSED" "$log"; then
+    [ -f "$log" ] && grep -m 10 -E "FAIL|^%(Fatal|Error)" "$log"
     return 1
   fi
 }
 
 # REGION OVERFLOW AGAINST THE LOSS MODEL
-# Each rate takes its own seed, so the three runs are independent samples.
+# Each rate takes its own seed, so the three runs are independent samples. The
+# replica repeats each rate with many more crossings, which shows the model's
+# own error apart from the statistics of the RTL runs.
 if [[ $sections == *" region "* ]] && build region "" tb_perf_region omr_pixel_region; then
-  if run region "" 1 "$out/region/rate1000.log" +rate_milli=1000 +crossings=$((region_crossings / 10)); then
-    if picks=$(python3 "$root/scripts/loss_model.py" choose "$out/region/rate1000.log"); then
-      read -r -a rates <<<"$picks"
-      logs=()
-      for index in 0 1 2; do
-        logs+=("$out/region/rate${rates[index]}.log")
-      done
-      run region "" 2 "${logs[0]}" +rate_milli="${rates[0]}" +crossings="$region_crossings" &
-      run region "" 3 "${logs[1]}" +rate_milli="${rates[1]}" +crossings="$region_crossings" &
-      wait
-      run region "" 4 "${logs[2]}" +rate_milli="${rates[2]}" +crossings="$region_crossings"
-      while IFS= read -r line; do
-        report "$line"
-      done < <(python3 "$root/scripts/loss_model.py" compare "${logs[@]}" || echo "loss model comparison failed: MISS")
-      for log in "${logs[@]}"; do
-        grep -q "^TEST PASSED" "$log" || report "region run $(basename "$log") did not complete: MISS"
-      done
-    else
-      report "loss model found no three rates: MISS"
-    fi
-  else
+  log=$out/region/rate1000.log
+  run region "" 1 "$log" +rate_milli=1000 +crossings=$((region_crossings / 10))
+  if ! finished "$log"; then
     report "region run at the design rate did not complete: MISS"
+  elif ! picks=$(python3 "$model" choose "$log"); then
+    report "loss model found no three rates: MISS"
+  else
+    read -r -a rates <<<"$picks"
+    logs=()
+    replicas=()
+    for index in 0 1 2; do
+      logs+=("$out/region/rate${rates[index]}.log")
+      replicas+=("$out/region/replica${rates[index]}.log")
+    done
+    run region "" 2 "${logs[0]}" +rate_milli="${rates[0]}" +crossings="$region_crossings" &
+    run region "" 3 "${logs[1]}" +rate_milli="${rates[1]}" +crossings="$region_crossings" &
+    wait
+    run region "" 4 "${logs[2]}" +rate_milli="${rates[2]}" +crossings="$region_crossings" &
+    for index in 0 1 2; do
+      python3 "$model" replica --replica "${rates[index]}" "$replica_crossings" $((index + 2)) \
+        >"${replicas[index]}" 2>&1
+    done
+    wait
+    for index in 0 1 2; do
+      if finished "${logs[index]}"; then
+        model_lines compare "${logs[index]}"
+        model_lines agree "${logs[index]}" "${replicas[index]}"
+      else
+        report "region run $(basename "${logs[index]}") did not complete: MISS"
+      fi
+      model_lines compare --source "replica, $replica_crossings crossings" "${replicas[index]}"
+    done
   fi
 fi
 
 # INEFFICIENCY FROM THE REGION MODEL
+# The raised run gives the region overflow at 1.5 times the rate, which the
+# link bench does not see.
 if [[ $sections == *" buffer "* ]] && build buffer "" tb_perf_buffer ""; then
-  log=$out/buffer/design.log
-  if run buffer "" 1 "$log" +triggers="$triggers"; then
-    value=$(field "$log" inefficiency inefficiency)
-    count=$(field "$log" buffer triggers)
-    report "inefficiency at the design point: $value over $count triggers (region model): $(verdict "$value < 0.001 and $count >= 20000")"
-  else
-    report "inefficiency run of the region model did not complete: MISS"
-  fi
+  run buffer "" 1 "$out/buffer/design.log" +triggers="$triggers" &
+  run buffer "" 2 "$out/buffer/raised.log" +triggers="$triggers" +rate_milli=1500 &
+  wait
+  for log in "$out/buffer/design.log" "$out/buffer/raised.log"; do
+    if finished "$log"; then
+      value=$(field "$log" inefficiency inefficiency)
+      count=$(field "$log" buffer triggers)
+      lost=$(field "$log" hits lost)
+      hits=$(field "$log" hits hits)
+      if [ "$log" = "$out/buffer/design.log" ]; then
+        report "inefficiency at the design point: $value, $lost of $hits hits over $count triggers" \
+          "(region model): $(verdict "$value < 0.001 and $count >= 20000")"
+      else
+        report "hits of triggered crossings lost to region overflow at 1.5 x design rate: $value," \
+          "$lost of $hits over $count triggers (region model): $(verdict "$lost == 0 and $count >= 20000")"
+      fi
+    else
+      report "region model run $(basename "$log") did not complete: MISS"
+    fi
+  done
 fi
 
 # INEFFICIENCY ON THE RTL CHIP
 # A short run of each size gives its speed. The full trigger count runs only if
-# it fits in two hours, otherwise as many triggers as fit in top_budget.
+# it fits in full_limit, otherwise as many triggers as fit in top_budget.
 variants=(_8x8 _48x2)
 if [[ $sections == *" top "* ]] &&
   build top _8x8 tb_perf_top omr_core -GCORE_ROWS=8 -GCORE_COLS=8 &&
@@ -155,13 +213,14 @@ if [[ $sections == *" top "* ]] &&
   done
   wait
   for variant in "${variants[@]}"; do
+    rm -f "$out/top/design$variant.log"
     clocks=$(field "$out/top/speed$variant.log" top clocks)
     seconds=$(cat "$out/top/speed$variant.seconds")
     plan=$(python3 -c "
-speed = $clocks / $seconds
+speed = ${clocks:-0} / $seconds
 needed = (1200 + 500 + 40 * $triggers + 1000) * 8
 count = $triggers if needed / speed <= $full_limit else int(($top_budget * speed / 8 - 2700) / 40)
-print(count, round(speed), round(needed / speed / 3600, 1))" 2>/dev/null) || plan="0 0 0"
+print(max(count, 0), round(speed), round(needed / speed / 3600, 1))" 2>/dev/null) || plan="0 0 0"
     read -r count speed hours <<<"$plan"
     echo "$count $speed $hours" >"$out/top/plan$variant"
     [ "$count" -gt 0 ] && run top "$variant" 1 "$out/top/design$variant.log" +triggers="$count" &
@@ -169,36 +228,99 @@ print(count, round(speed), round(needed / speed / 3600, 1))" 2>/dev/null) || pla
   wait
   for variant in "${variants[@]}"; do
     log=$out/top/design$variant.log
+    size=${variant#_}
+    finished "$out/top/speed$variant.log" || report "speed run of the RTL chip, $size cores, failed: MISS"
+    finished "$log" || report "run of the RTL chip, $size cores, did not complete: MISS"
     read -r count speed hours <"$out/top/plan$variant"
     value=$(field "$log" inefficiency inefficiency)
     sent=$(field "$log" top triggers)
     lost=$(field "$log" hits lost)
     hits=$(field "$log" hits hits)
     short=""
-    [ "${sent:-0}" -lt 20000 ] && short=" (short of 20,000, $speed clocks/s, 20,000 would take $hours h)"
-    report "inefficiency on the RTL chip, ${variant#_} cores: $value, $lost of $hits hits over $sent triggers$short: $(verdict "$value < 0.001 and $sent >= 20000")"
+    [ "${sent:-0}" -lt 20000 ] && short=" (short of 20,000 at $speed clocks/s, 20,000 take $hours h)"
+    report "inefficiency on the RTL chip, $size cores: $value, $lost of $hits hits over $sent" \
+      "triggers$short: $(verdict "$value < 0.001 and $sent >= 20000")"
+  done
+fi
+
+# MATRIX MODEL AGAINST THE RTL CHIP
+# The RTL chip runs hold every column token against the clock at which the
+# matrix model of the link bench would have sent it. At 8 x 8 the model may
+# never be the earlier. The 48-core column sets the delay of the full-size link
+# runs, raised by its largest lateness. The model then repeats each RTL run
+# with its size and trigger count, so that latency and load can be compared.
+needed=""
+if [[ $sections == *" link "* ]] &&
+  build link _8x8 tb_perf_link "" -GCORE_ROWS=8 -GCORE_COLS=8 &&
+  build link _48x2 tb_perf_link "" -GCORE_ROWS=48 -GCORE_COLS=2; then
+  for variant in "${variants[@]}"; do
+    rm -f "$out/link/model$variant.log"
+    count=$(field "$out/top/design$variant.log" top triggers)
+    [ -n "$count" ] && run link "$variant" 1 "$out/link/model$variant.log" +triggers="$count" &
+  done
+  wait
+  for variant in "${variants[@]}"; do
+    rtl=$out/top/design$variant.log
+    model_log=$out/link/model$variant.log
+    size=${variant#_}
+    rows=${size%x*}
+    tokens=$(field "$rtl" column_model tokens)
+    latest=$(field "$rtl" column_model latest)
+    delay=$(field "$rtl" column_model delay)
+    line="column tokens of the RTL chip, $size cores, against the link model (first word $delay"
+    line+=" clocks after the broadcast): $(field "$rtl" column_model late) of $tokens later, the"
+    line+=" latest by $latest clocks, $(field "$rtl" column_stalls column_stalls) column stall clocks"
+    if [ "$rows" = 48 ]; then
+      note "$line, which set the delay of the full-size link runs"
+      needed=$(python3 -c "print($delay + max($latest, 0))" 2>/dev/null)
+    else
+      report "$line: $(verdict "$latest <= 0")"
+    fi
+    if finished "$model_log"; then
+      figures=()
+      for log in "$rtl" "$model_log"; do
+        figures+=("$(field "$log" latency_ns p50)/$(field "$log" latency_ns p999)/$(field "$log" latency_ns max)")
+        figures+=("$(field "$log" payload payload)")
+      done
+      note "latency p50/p999/max and payload of the $size chip, $(field "$rtl" top triggers) triggers" \
+        "(no target): RTL ${figures[0]} ns, ${figures[1]}, model ${figures[2]} ns, ${figures[3]}"
+    else
+      report "model run of the $size chip did not complete: MISS"
+    fi
   done
 fi
 
 # LINK LOAD AND LATENCY
 if [[ $sections == *" link "* ]] && build link "" tb_perf_link ""; then
+  delay=()
+  [ -n "$needed" ] && delay=(+column_delay="$needed")
+  run link "" 1 "$out/link/design.log" +triggers="$triggers" +rate_milli=1000 "${delay[@]}" &
+  run link "" 2 "$out/link/raised.log" +triggers="$triggers" +rate_milli=1500 "${delay[@]}" &
+  wait
+  used=$(field "$out/link/design.log" link column_delay)
+  report "column delay of the full-size link runs: $used clocks, where the 48-core RTL column" \
+    "needs ${needed:-an unknown number}: $(verdict "$used >= $needed")"
   log=$out/link/design.log
-  if run link "" 1 "$log" +triggers="$triggers" +rate_milli=1000; then
+  if finished "$log"; then
     payload=$(field "$log" payload payload)
     truncated=$(field "$log" records truncated)
     p999=$(field "$log" latency_ns p999)
     count=$(field "$log" link triggers)
-    report "payload at the design point: $payload of four-lane capacity, $truncated truncated, $count triggers: $(verdict "$payload <= 0.75 and $truncated == 0 and $count >= 20000")"
-    report "99.9th-percentile trigger-to-last-word latency: $p999 ns over $count triggers: $(verdict "$p999 < 4000 and $count >= 20000")"
+    report "payload at the design point: $payload of four-lane capacity, $truncated truncated," \
+      "$count triggers: $(verdict "$payload <= 0.75 and $truncated == 0 and $count >= 20000")"
+    report "99.9th-percentile trigger-to-last-word latency: $p999 ns over $count triggers," \
+      "column delay $(field "$log" link column_delay) clocks: $(verdict "$p999 < 4000 and $count >= 20000")"
   else
     report "link run at the design point did not complete: MISS"
   fi
   log=$out/link/raised.log
-  if run link "" 1 "$log" +triggers="$triggers" +rate_milli=1500; then
+  if finished "$log"; then
     empty=$(field "$log" records empty)
+    truncated=$(field "$log" records truncated)
     payload=$(field "$log" payload payload)
     count=$(field "$log" link triggers)
-    report "1.5 x design rate: every event complete, $empty without a tag, payload $payload, $count triggers: $(verdict "$empty == 0 and $count >= 20000")"
+    report "1.5 x design rate at the periphery: every event complete, $empty without a tag," \
+      "$truncated truncated, payload $payload, $count triggers: $(verdict "$empty == 0 and $count >= 20000")"
   else
     report "link run at 1.5 x design rate did not complete or lost data: MISS"
   fi

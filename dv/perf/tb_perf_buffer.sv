@@ -12,7 +12,6 @@ module tb_perf_buffer;
   localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
   localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
   localparam int unsigned REGIONS = PIXEL_ROWS * PIXEL_COLS / PIXELS_PER_REGION;
-  localparam int unsigned ASSOCIATION_WINDOW = 3;  // crossings an emptied follower is held
   localparam int unsigned WARMUP = 1500;
 
   // RUN SETTINGS
@@ -45,11 +44,15 @@ module tb_perf_buffer;
     return 2 * (row % 2) + (col % 2);
   endfunction
 
-  // Entries of a triggered crossing stay until they are read.
+  // Entries of a triggered crossing stay until they are read. An emptied
+  // follower leaves once its own pulses and the large hit before it are
+  // known, as in the region bench, whose rule matches the RTL loss for loss.
   function automatic void allocate(int n, int region);
-    int  held = 0;
-    int  release_at;
+    int held = 0;
+    int release_at;
+    int longest = 1;
     byte kind = book.member(n, region);
+    region_edges_t current = book.get(n, region);
     foreach (releases[region][index]) begin
       if (releases[region][index] > n) begin
         releases[region][held] = releases[region][index];
@@ -62,8 +65,12 @@ module tb_perf_buffer;
       refused++;
       return;
     end
-    release_at = (kind == "S") ? n + int'(ASSOCIATION_WINDOW) :
-        triggered.exists(n) ? n + int'(LATENCY + drain) : n + int'(HOLD);
+    for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+      if (current.edges[pixel] && int'(current.tot[pixel]) > longest) longest = current.tot[pixel];
+    end
+    if (kind == "S" && has_entry(n - 1, region)) release_at = n + 1 + longest;
+    else if (triggered.exists(n)) release_at = n + int'(LATENCY + drain);
+    else release_at = n + int'(HOLD);
     releases[region].push_back(release_at);
     allocated[n][region] = 1'b1;
   endfunction

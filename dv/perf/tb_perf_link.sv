@@ -342,7 +342,7 @@ module tb_perf_link;
       end
     end
     scoreboard.finish();
-    truncated = scoreboard.flag_counts[0];
+    truncated  = scoreboard.flag_counts[0];
 
     // LOAD BETWEEN THE FIRST TRIGGER AND THE LAST TRAILER
     first_slot = (all_events[0].arrival * 32 + 65) / 66;

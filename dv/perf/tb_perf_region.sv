@@ -61,20 +61,28 @@ module tb_perf_region;
   longint mismatched = 0;
   longint checks = 0;
   localparam int unsigned HISTORY = 4;  // crossings of leading edges kept per region
-  localparam int unsigned LAGS = 32;  // longer than any pulse, so arrivals further apart are independent
-  int     edge_crossing[REGIONS] [HISTORY];
-  int     edge_count   [REGIONS] [HISTORY];
-  longint members      [byte];
-  longint lost_members [byte];
-  longint lag_pairs    [1:LAGS];  // held entries of one region this many crossings apart
-  int     recent_held  [REGIONS][$];
+  localparam int unsigned LAGS = 32;  // crossings, longer than any pulse and its dead time
+  localparam int unsigned SPAN = HOLD - 1;  // strobes an entry is held
+  localparam int unsigned BATCHES = 10;
+  int edge_crossing[REGIONS][HISTORY];
+  int edge_count[REGIONS][HISTORY];
+  longint members[byte];
+  longint lost_members[byte];
+  longint lag_pairs[1:LAGS];  // held entries of one region this many crossings apart
+  int recent_held[REGIONS][$];
+  int window_held[REGIONS][$];  // held entries of the last SPAN crossings
+  longint occupancy_samples = 0;
+  longint occupancy_sum = 0;
+  longint occupancy_squares = 0;
+  longint batch_entries[BATCHES];
+  longint batch_lost[BATCHES];
 
   // BUFFER RULE
   // The rule of the specification, applied to the entries of the cluster
   // source, so that every RTL loss can be matched to a rule loss.
-  int     rule_release [REGIONS][$];
-  int     rule_opened  [REGIONS];
-  int     rule_lost_at [REGIONS] [HISTORY];
+  int rule_release[REGIONS][$];
+  int rule_opened[REGIONS];
+  int rule_lost_at[REGIONS][HISTORY];
   longint rule_lost = 0;
   longint both_lost = 0;
 
@@ -105,22 +113,45 @@ module tb_perf_region;
     while (rule_release[region].size() > held) void'(rule_release[region].pop_back());
     if (held >= int'(BUFFER_DEPTH)) begin
       rule_lost_at[region][n%HISTORY] = n;
-      if (n >= int'(warmup)) rule_lost++;
+      if (counted(n)) rule_lost++;
       return;
     end
     for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
       if (current.edges[pixel] && int'(current.tot[pixel]) > longest) longest = current.tot[pixel];
     end
-    rule_release[region].push_back((kind == "S" && rule_opened[region] == n - 1) ?
-        n + 1 + longest : n + int'(HOLD));
+    rule_release[region].push_back(
+        (kind == "S" && rule_opened[region] == n - 1) ? n + 1 + longest : n + int'(HOLD));
     rule_opened[region] = n;
+  endfunction
+
+  function automatic bit counted(int n);
+    return n >= int'(warmup) && n < int'(warmup + crossings);
+  endfunction
+
+  function automatic int batch_of(int n);
+    return int'(longint'(n - int'(warmup)) * BATCHES / crossings);
+  endfunction
+
+  // Occupancy of an unlimited buffer, sampled after every strobe, gives the
+  // peakedness over a whole hold without the lag cut-off.
+  function automatic void sample_occupancy(int n);
+    for (int region = 0; region < REGIONS; region++) begin
+      while (window_held[region].size() != 0 && window_held[region][0] <= n - int'(SPAN)) begin
+        void'(window_held[region].pop_front());
+      end
+      if (counted(n)) begin
+        occupancy_samples++;
+        occupancy_sum += window_held[region].size();
+        occupancy_squares += window_held[region].size() * window_held[region].size();
+      end
+    end
   endfunction
 
   function automatic void count_lags(int n, int region);
     while (recent_held[region].size() != 0 && recent_held[region][0] < n - int'(LAGS)) begin
       void'(recent_held[region].pop_front());
     end
-    if (n >= int'(warmup)) begin
+    if (counted(n)) begin
       foreach (recent_held[region][index]) lag_pairs[n-recent_held[region][index]]++;
     end
     recent_held[region].push_back(n);
@@ -147,15 +178,20 @@ module tb_perf_region;
       byte kind = book.member(n, region);
       int  count = $countones(book.get(n, region).edges);
       rule_step(n, region, kind);
-      if (kind != "S") count_lags(n, region);
+      if (kind != "S") begin
+        count_lags(n, region);
+        window_held[region].push_back(n);
+      end
       edge_crossing[region][n%HISTORY] = n;
       edge_count[region][n%HISTORY] = count;
-      if (n >= int'(warmup)) begin
+      if (counted(n)) begin
         entries++;
         hits += count;
         members[kind]++;
+        batch_entries[batch_of(n)]++;
       end
     end
+    sample_occupancy(n);
     book.forget_before(n - 2);
   endfunction
 
@@ -193,9 +229,10 @@ module tb_perf_region;
           int count;
           n = int'(cycle / PHASES) - 1;
           count = (edge_crossing[region][n%HISTORY] == n) ? edge_count[region][n%HISTORY] : 0;
-          if (n >= int'(warmup)) begin
+          if (counted(n)) begin
             lost_members[book.member(n, region)]++;
             lost_entries++;
+            batch_lost[batch_of(n)]++;
             if (rule_lost_at[region][n%HISTORY] == n) both_lost++;
             lost_hits += lost[region];
             checks++;
@@ -235,6 +272,8 @@ module tb_perf_region;
     foreach (rule_lost_at[region, index]) rule_lost_at[region][index] = -1;
     foreach (rule_opened[region]) rule_opened[region] = -10;
     foreach (lag_pairs[lag]) lag_pairs[lag] = 0;
+    foreach (batch_entries[batch]) batch_entries[batch] = 0;
+    foreach (batch_lost[batch]) batch_lost[batch] = 0;
     // A falling edge applies the asynchronous reset before the first clock.
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -254,10 +293,22 @@ module tb_perf_region;
     foreach (lag_pairs[lag]) $write(" %0d", lag_pairs[lag]);
     $write("\n");
     $display("perf rule lost %0d matched %0d", rule_lost, both_lost);
+    $display("perf occupancy samples %0d sum %0d squares %0d", occupancy_samples, occupancy_sum,
+             occupancy_squares);
+    $write("perf batch_entries");
+    foreach (batch_entries[batch]) $write(" %0d", batch_entries[batch]);
+    $write("\nperf batch_lost");
+    foreach (batch_lost[batch]) $write(" %0d", batch_lost[batch]);
+    $write("\n");
     $display("perf overflow entries %.5f hits %.5f", real'(lost_entries) / real'(entries),
              real'(lost_hits) / real'(hits));
+    if (rule_lost != lost_entries || both_lost != lost_entries) begin
+      $display("FAIL the RTL lost %0d entries, the buffer rule %0d, %0d of them in both",
+               lost_entries, rule_lost, both_lost);
+    end
     if (entries == 0 || checks == 0 && rate_milli >= 2000) $display("FAIL nothing measured");
-    else if (mismatched == 0) $display("TEST PASSED");
+    else if (mismatched == 0 && rule_lost == lost_entries && both_lost == lost_entries)
+      $display("TEST PASSED");
     $finish;
   end
 

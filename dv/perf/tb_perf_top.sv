@@ -119,10 +119,10 @@ module tb_perf_top;
           if (hit_map[pixel]) tot[pixel] = TOT_W'(take(position, 4, total));
         end
         key = (int'(column) * REGIONS_PER_COLUMN + int'(row) * REGIONS_PER_CORE) + int'(region);
-        check(position <= total, $sformatf("L1ID %04h record %0d runs past its data blocks",
-                                           current.header.l1id, index));
-        check(key > previous_key, $sformatf("L1ID %04h record %0d out of order",
-                                            current.header.l1id, index));
+        check(position <= total, $sformatf(
+              "L1ID %04h record %0d runs past its data blocks", current.header.l1id, index));
+        check(key > previous_key, $sformatf(
+              "L1ID %04h record %0d out of order", current.header.l1id, index));
         previous_key = key;
         for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
           if (!hit_map[pixel]) continue;
@@ -136,8 +136,11 @@ module tb_perf_top;
         end
       end
       check(total >= position && total - position < BLOCK_W, $sformatf(
-            "L1ID %04h has %0d data blocks for %0d bits", current.header.l1id, data_blocks.size(),
-            position));
+            "L1ID %04h has %0d data blocks for %0d bits",
+            current.header.l1id,
+            data_blocks.size(),
+            position
+            ));
 
       // HITS NOT READ
       hits += item.hits;
@@ -189,7 +192,7 @@ module tb_perf_top;
         if (mask[pixel]) tot[pixel] = current.edges[pixel] ? current.tot[pixel] : later.tot[pixel];
       end
       item.masks[region] = mask;
-      item.tots[region] = tot;
+      item.tots[region]  = tot;
       item.hits += $countones(mask);
     end
   endfunction
@@ -202,7 +205,7 @@ module tb_perf_top;
   int unsigned last_arrival = 0;
 
   function automatic logic [15:0] next_frame(int ending);
-    logic [PATTERN_W-1:0] pattern = '0;
+    logic [ PATTERN_W-1:0] pattern = '0;
     logic [TRIG_TAG_W-1:0] trigger_tag;
     if (ending - int'(LATENCY) >= int'(FIRST_TRIGGERED) && triggers_sent < triggers_wanted) begin
       for (int position = 0; position < 4; position++) begin
@@ -253,7 +256,8 @@ module tb_perf_top;
       if (crossing >= 0 && phase == 0) sensor_step(crossing);
       if (crossing >= 0 && phase == 1) begin
         if (nibble_index == 0) begin
-          frame_now = (crossing < int'(SYNC_FRAMES * 4)) ? {SYM_SYNC, SYM_SYNC_DATA} : next_frame(crossing + 3);
+          frame_now = (crossing < int'(SYNC_FRAMES * 4)) ? {SYM_SYNC, SYM_SYNC_DATA} :
+              next_frame(crossing + 3);
         end
         cmd_nibble <= frame_now[15-4*nibble_index-:4];
         nibble_index = (nibble_index + 1) % 4;
@@ -271,7 +275,16 @@ module tb_perf_top;
   // COLUMN TIMING
   // Observed at the column interface only to calibrate the matrix model of
   // tb_perf_link. Every figure of the run comes from the decoded events.
+  // That model queues each column's words in broadcast order and offers
+  // record i of a tag MODEL_DELAY + i clocks after its broadcast, one word per
+  // clock, with the token after the last record. Each RTL token is held
+  // against the clock at which the model would have sent it.
+  localparam int unsigned MODEL_DELAY = BCAST_LATENCY + TOKEN_DELAY + 2 * CORE_ROWS;
   longint broadcast_at[MAX_TAGS];
+  longint model_free[CORE_COLS];  // first clock the model column can send again
+  longint model_tokens = 0;
+  longint model_late = 0;  // tokens after the model's
+  longint model_latest = 0;  // largest lateness over all tokens
   int column_records[MAX_TAGS][CORE_COLS];
   longint first_at[MAX_TAGS][CORE_COLS];
   longint token_count[MAX_COLUMN_RECORDS+1];
@@ -304,6 +317,15 @@ module tb_perf_top;
             if (records == 0) first_at[word.tag][column] = delay;
             column_records[word.tag][column]++;
           end else begin
+            longint model_at;
+            model_at = broadcast_at[word.tag] + MODEL_DELAY;
+            if (model_free[column] > model_at) model_at = model_free[column];
+            model_at += records;
+            model_free[column] = model_at + 1;
+            if (model_tokens == 0 || cycle - model_at > model_latest)
+              model_latest = cycle - model_at;
+            if (cycle > model_at) model_late++;
+            model_tokens++;
             if (records > int'(MAX_COLUMN_RECORDS)) records = MAX_COLUMN_RECORDS;
             token_count[records]++;
             token_sum[records] += delay;
@@ -338,8 +360,8 @@ module tb_perf_top;
     void'($value$plusargs("triggers=%d", triggers_wanted));
     void'($value$plusargs("rate_milli=%d", rate_milli));
     field = new(PIXEL_ROWS, PIXEL_COLS, real'(rate_milli) / 1000.0);
-    book = new();
-    link = new(MARKER_PERIOD);
+    book  = new();
+    link  = new(MARKER_PERIOD);
     for (int lane = 0; lane < LANES; lane++) link.lanes[lane] = new($sformatf("lane %0d", lane), 1);
     cmd_nibble = '0;
     discriminator = '0;
@@ -359,7 +381,8 @@ module tb_perf_top;
       block_t block;
       block = link.merged[index];
       scoreboard.take_block(block);
-      if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size()) begin
+      if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size())
+      begin
         int trailer_slot;
         int sent_crossing;
         trailer_slot  = int'(link.slot_of_merged[index]);
@@ -382,22 +405,26 @@ module tb_perf_top;
     lost = scoreboard.lost_tagged + scoreboard.lost_untagged;
     inefficiency = (scoreboard.hits == 0) ? 1.0 : real'(lost) / real'(scoreboard.hits);
 
-    $display("perf top rows %0d cols %0d rate_milli %0d triggers %0d events %0d crossings %0d clocks %0d",
-             CORE_ROWS, CORE_COLS, rate_milli, triggers_sent, trailers,
-             last_arrival - all_events[0].arrival + 1, cycle);
-    $display("perf hits %0d found %0d lost %0d lost_tagged %0d lost_untagged %0d extra %0d wrong_tot %0d",
-             scoreboard.hits, scoreboard.found, lost, scoreboard.lost_tagged,
-             scoreboard.lost_untagged, scoreboard.extra, scoreboard.wrong_tot);
+    $write("perf top rows %0d cols %0d rate_milli %0d triggers %0d events %0d", CORE_ROWS,
+           CORE_COLS, rate_milli, triggers_sent, trailers);
+    $display(" crossings %0d clocks %0d", last_arrival - all_events[0].arrival + 1, cycle);
+    $write("perf hits %0d found %0d lost %0d lost_tagged %0d lost_untagged %0d", scoreboard.hits,
+           scoreboard.found, lost, scoreboard.lost_tagged, scoreboard.lost_untagged);
+    $display(" extra %0d wrong_tot %0d", scoreboard.extra, scoreboard.wrong_tot);
     $display("perf inefficiency %.7f", inefficiency);
-    $display("perf flags untagged %0d coalesced %0d truncated %0d duplicate %0d timeout %0d stale %0d tag_error %0d",
-             scoreboard.untagged_events, scoreboard.coalesced_events, scoreboard.flag_counts[0],
-             scoreboard.flag_counts[1], scoreboard.flag_counts[2], scoreboard.flag_counts[3],
-             scoreboard.flag_counts[4]);
+    $write("perf flags untagged %0d coalesced %0d truncated %0d", scoreboard.untagged_events,
+           scoreboard.coalesced_events, scoreboard.flag_counts[0]);
+    $display(" duplicate %0d timeout %0d stale %0d tag_error %0d", scoreboard.flag_counts[1],
+             scoreboard.flag_counts[2], scoreboard.flag_counts[3], scoreboard.flag_counts[4]);
     $display("perf payload %.4f of four-lane capacity (%0d blocks in %0d slots)", fraction, busy,
              capacity / LANES);
     $display("perf latency_ns p50 %.0f p999 %.0f max %.0f", percentile(latency_ns, 0.5),
              percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
     $display("perf column_stalls %0d", column_stalls);
+    if (model_tokens != 0) begin
+      $display("perf column_model delay %0d tokens %0d late %0d latest %0d", MODEL_DELAY,
+               model_tokens, model_late, model_latest);
+    end
     for (int records = 0; records <= int'(MAX_COLUMN_RECORDS); records++) begin
       if (token_count[records] == 0) continue;
       $display("perf column_token records %0d tokens %0d mean %.2f max %0d first_mean %.2f",

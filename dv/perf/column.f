@@ -1,10 +1,0 @@
--f ${OMR_ROOT}/rtl/omr_rtl.f
-${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
-${OMR_ROOT}/rtl/matrix/omr_core_config.sv
-${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
-${OMR_ROOT}/rtl/matrix/omr_core.sv
-${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
-${OMR_ROOT}/rtl/matrix/omr_column_head.sv
-${OMR_ROOT}/rtl/matrix/omr_column.sv
-${OMR_ROOT}/dv/perf/omr_perf_pkg.sv
-${OMR_ROOT}/dv/perf/tb_perf_column.sv
