@@ -5,24 +5,18 @@ Every missed target, failing test, unmeasured figure and feature not yet built
 is listed here with its reason. A failing test listed as ``- Test ``name``:``
 runs in ``make test`` and is reported, but does not fail the run.
 
-Failing tests
--------------
+Missed targets
+--------------
 
-- Test ``top_token_loss``: two upsets in the copies of one beat-valid bit of
-  the merge-tree root drop a token. The watchdog flags nothing that closes the
-  event, and because the next root token closes the open event whatever its
-  tag, the readout stays one event behind for good, with every later event
-  flagged ``tag_error`` and holding the next event's hits. The recovery of the
-  specification (Event builder, Watchdog recovery) is not built.
+- At 1.5 times the design rate the region model loses 0.043 % of the hits of
+  triggered crossings to region overflow (``make perf``). They show in the
+  lost-hit counter only, not as a flag in the event, so the target of nothing
+  lost except flagged truncations is missed. A deeper region buffer or a flag
+  for events of a crossing with lost hits would be needed.
 
 Features not yet built
 ----------------------
 
-- The watchdog recovery (readout flush) is specified but not built. The
-  watchdog flags and counts a stuck event only. Until it is built, two upsets
-  in the copies of one protected bit can shift the readout by one event until
-  a chip reset. The specification also lets a root token close an open event
-  of another tag, so under dense triggers a stuck event may never time out.
 - ``make pnr`` does not exist, so no placement, routing or post-layout timing
   exists. Hold at the fast corner fails by 19 ps into the block-FIFO macro
   before clock-tree synthesis (``make synth``), which hold repair after the
@@ -34,6 +28,9 @@ Features not yet built
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
   its progress bound is proved for two stages only.
+- The merge-node proofs hold the flush low, so the flush of the end-of-column
+  FIFOs and merge nodes is checked in simulation only (``merge_tree``,
+  ``token_upset``, ``top_token_loss``, ``top_watchdog``).
 
 Design weaknesses
 -----------------
@@ -42,6 +39,10 @@ Design weaknesses
   register are not protected. An upset there can tag the wrong entry, which can
   put a hit into a later event or leave an entry that never expires. Parity on
   these fields was proposed in the token-path review and is not built.
+- The ``flush`` bit of the spine is not protected. An upset of it in its one
+  clock can flush a part of the matrix only, and the events that lose words
+  then end on their watchdog or on a word of another tag and are flushed in
+  turn, as the specification states.
 - The trigger manager drops a triggered crossing, with no L1ID, only when the
   event-order FIFO is full and its open run holds 65535 events. The L1ID reset
   of an ECR is deferred while the FIFO is full.
@@ -73,10 +74,8 @@ Checks with reduced scope
   only, because their build took 20 minutes of wall time on the loaded
   development machine and the chip simulates at about 200 clocks per second
   at that size. Neither completed a run in this landing.
-- The ``make perf`` figures in the README and the performance note were
-  measured before the token path was triplicated, the reset distribution
-  changed and the loss model was reworked. The RTL-top bench for the
-  inefficiency exists, but at about 250 clocks per second a 20,000-trigger run
-  takes over seven hours, and no run of it completed. The matrix model of the
-  link bench is not calibrated against RTL columns, and the cause of the loss
-  model's bias is not settled.
+- The inefficiency on the RTL chip was measured over 459 triggers at 8 x 8
+  cores and 243 at 48 x 2 cores only, because the chip simulates at a few
+  hundred clocks per second and 20,000 triggers take 6.3 and 10.7 hours. The
+  figure over 20,000 triggers comes from the statistical region model.
+- The link model's column delay rests on 486 tokens of one 48-core RTL column.

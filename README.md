@@ -86,22 +86,22 @@ share one build.
 
 ## Results
 
-Each figure below was measured once by the benches of `make perf`, on the RTL
-as it stood before the token path was triplicated and the reset distribution
-changed, and has not been measured again. The conditions and limits of every
-run are in `doc/performance.rst`.
+Each figure below was measured by the benches of `make perf` on the RTL of
+this landing. The conditions and limits of every run are in
+`doc/performance.rst`.
 
 | Target | Required | Measured |
 |---|---|---|
-| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0035 % (statistical region model, 20,000 triggers) |
-| Region overflow against the loss model, 2.5x / 3.0x / 3.5x | within 25 % | -22 % / -14 % / -6.5 % (128 RTL regions) |
+| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0035 % (statistical region model, 20,000 triggers); the RTL chip lost no hit in 459 (8 x 8 cores) and 243 (48 x 2 cores) triggers, short of 20,000 |
+| Region overflow against the loss model, 2.5x / 3.125x / 3.625x | within 25 % | -5.3 % / -7.7 % / -6.8 % (128 RTL regions, 60,000 crossings) |
 | Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
-| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery) |
-| 1.5 times the design rate | only flagged truncations lost | nothing lost, payload 67.2 % |
+| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay calibrated on RTL columns) |
+| 1.5 times the design rate | only flagged truncations lost | periphery: nothing lost, payload 67.2 %; region model: 0.043 % of triggered hits lost to region overflow (missed) |
 
-The periphery runs use a model of the matrix at the column interface, and the
-inefficiency uses a model of the region buffers, so none of these figures comes
-from a full RTL chip.
+The periphery runs use a model of the matrix at the column interface, with its
+column delay calibrated against RTL columns, and the inefficiency over 20,000
+triggers uses a model of the region buffers. The RTL chip simulates too slowly
+for 20,000 triggers in one run.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
 point hit, and all 15 cover points (goal 90 %, 90 % and all).
