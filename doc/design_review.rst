@@ -122,10 +122,10 @@ is not yet built, or that fails, also stands in the known-issues list.
      - hang
      - Every flop that carries a token or its tag, from the column head to the
        event builder, is triplicated and counted in ``SEU_LOGIC``. Two upsets
-       in the copies of one bit are left to the watchdog recovery, which is
-       specified but not built (known issue).
+       in the copies of one bit are left to the watchdog recovery, which ends
+       the broken event and flushes the readout.
      - ``token_upset`` (one flip of every protected kind), ``column``,
-       ``top_seu``, ``top_token_loss`` (fails, known issue)
+       ``top_seu``, ``top_token_loss``
    * - R2-3
      - Synthesis merges the three copies of a triplicated register, which have
        identical inputs, and the voter becomes a wire.
@@ -159,7 +159,7 @@ is not yet built, or that fails, also stands in the known-issues list.
      - The sweep design was not adopted. A timeout flushes every triggered
        entry, queue, FIFO and merge node instead, so no word waits for a tag
        that is never published.
-     - ``top_token_loss`` (fails, recovery not built)
+     - ``top_token_loss``, ``top_watchdog``, ``column``, ``matrix``
    * - R3-2
      - A watchdog limit shorter than the drain time of a healthy event times it
        out, and under the first plan retires tags until none is left.
@@ -167,7 +167,7 @@ is not yet built, or that fails, also stands in the known-issues list.
      - With the flush a short limit costs the data of the flushed events,
        counted in ``WATCHDOG_EVENTS``, but never a tag. The specification says
        so.
-     - Not tested
+     - ``top_watchdog`` (short limit under dense traffic), ``event_builder``
    * - R3-3
      - An upset in the event builder's copy of the descriptor tag releases a
        tag that is still in flight, and its token then reads entries of a later
@@ -196,17 +196,17 @@ is not yet built, or that fails, also stands in the known-issues list.
        ones lets a beat of the timed-out tag into the next event.
      - data corruption
      - The periphery copy of the flush is delayed to the same depth as the
-       spine, so every FIFO and node clears on the same clock. Specified, not
-       built.
-     - ``top_token_loss`` (fails, recovery not built)
+       spine, so every FIFO and node clears on the same clock. The periphery
+       checks that its copy lags the spine by exactly the broadcast latency.
+     - ``merge_tree``, ``top_token_loss``, ``top_watchdog``
    * - R3-7
      - Two upsets in one protected word lose a record or token without any
        count.
      - hit loss
      - Two upsets in the copies of one bit within one clock are not corrected.
-       The event they break is closed by the watchdog, flagged and counted in
-       ``WATCHDOG_EVENTS``.
-     - ``top_token_loss`` (fails, recovery not built)
+       The event they break is ended by its watchdog or by the next word of
+       another tag, flagged and counted in ``WATCHDOG_EVENTS``.
+     - ``top_token_loss``
    * - R3-8
      - A tag held after a timeout while its entries are swept makes the
        reference model expect hits or free tags that the chip cannot give.
@@ -214,14 +214,15 @@ is not yet built, or that fails, also stands in the known-issues list.
      - The flush closes every pending descriptor and blocks the pool for a
        stated number of clocks, and the specification gives the events that may
        lose hits.
-     - ``top_token_loss`` (fails, recovery not built)
+     - ``top_token_loss``, ``top_watchdog``, ``event_builder``
    * - R3-9
      - Sweep descriptors of the first plan take event-order FIFO entries from
        the run reserve, so ECR and BCR closures wait.
      - protocol
      - The flush closes descriptors by a count taken at the timeout and uses no
        FIFO entry.
-     - Not tested
+     - ``event_builder`` (run entries and triggers during the recovery),
+       ``trigger_manager``
    * - R3-10
      - An upset in the trigger tag or stamp of a spine station or core
        broadcast register tags the wrong entry, which can put a hit into a
@@ -247,3 +248,14 @@ is not yet built, or that fails, also stands in the known-issues list.
        records per event, so every event fits.
      - ``event_builder`` (4100 and 43,008 records, limits N-1, N and N+1),
        ``formatter``, ``top_event_limit``, ``top_large_event``
+   * - D-3
+     - After one lost root token the next root token closes the open event
+       whatever its tag, so every later event holds the hits of the event
+       after it until a chip reset.
+     - data corruption
+     - A record or root token of another tag is not put in the open event. It
+       ends the event as a timeout with ``tag_error`` and starts the watchdog
+       recovery. The tags in the merge tree are triplicated, so one upset
+       cannot end an event this way.
+     - ``event_builder`` (tag-mismatched beats, second record of a beat),
+       ``top_token_loss``
