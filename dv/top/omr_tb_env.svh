@@ -1,5 +1,15 @@
 // ENVIRONMENT AND SCOREBOARD
-`define OMR_TB_FLUSH_WINDOW
+class omr_flush;
+  int launch;  // clock L, phase 5 of the crossing after the timeout
+  int crossing;
+  int opener;  // L1ID of the event that timed out, -1 until it arrives
+  omr_exp_event first;
+  bit tag_error;
+  int closed;  // tagged descriptors closed without records
+  int window_events;  // empty events issued while the pool was blocked
+  bit stalled;  // builder output held back for a whole crossing around the flush
+endclass
+
 class omr_env;
   int core_rows;
   int core_cols;
@@ -35,8 +45,17 @@ class omr_env;
   bit trigger_injections;
   string plant;  // scoreboard self-test: tot, missing, untriggered, l1id or tag
   bit planted;
-  int flush_from;  // decision crossings of the events a watchdog flush may close
-  int flush_until;
+
+  // WATCHDOG RECOVERY
+  bit recovery_checks;  // timeouts are judged against the flushes seen on the spine
+  bit keep_records;  // a timed-out event holds every hit, its records all reached the root
+  int upset_losses;  // tokens dropped by upsets, each revealed by one timeout
+  omr_flush flushes[$];
+  int flush_next;  // first flush not yet tied to its timed-out event
+  int flush_open;  // flush of the latest timed-out event
+  int stall_clock;
+  int stall_run;  // clocks in a row with the builder output held back
+  history_t watchdog_hist[$];
 
   // CHECK STATE
   int hit_or_expect[int];
@@ -85,8 +104,8 @@ class omr_env;
     trigger_rate = 1.0 / 40.0;
     trigger_until = 1 << 30;
     trigger_limit = 1 << 30;
-    flush_from = 1 << 30;
-    flush_until = -1;
+    flush_open = -1;
+    stall_clock = -1000;
     injection_tot = 6;
     if ($value$plusargs("plant=%s", plant)) omr_log::note($sformatf("scoreboard self-test: one wrong %s expectation is planted", plant));
   endfunction
@@ -115,6 +134,11 @@ class omr_env;
     adc_last_done = -100;
     adc_grid = -1;
     adc_config_crossing = 0;
+    flushes.delete();
+    flush_next = 0;
+    flush_open = -1;
+    watchdog_hist.delete();
+    watchdog_hist.push_back('{-1000, 4000});
   endfunction
 
   // PER CROSSING
@@ -148,6 +172,7 @@ class omr_env;
           if (command.addr == REG_LINK) model.record_history(link_hist, command.d, int'(model.regs[REG_LINK]));
           if (command.addr == REG_MARKER_PERIOD) model.record_history(marker_hist, command.d, int'(model.regs[REG_MARKER_PERIOD]));
           if (command.addr == REG_STATUS_PERIOD) status_since = command.d;
+          if (command.addr == REG_WATCHDOG) model.record_history(watchdog_hist, command.d, int'(model.regs[REG_WATCHDOG]));
           if (command.addr == REG_ADC_ENABLE || command.addr == REG_ADC_INTERVAL) begin
             adc_config_crossing = command.d;
             adc_last_start = -1;
@@ -244,6 +269,7 @@ class omr_env;
     omr_log::check(event_in.chip == chip_id && event_in.trailer_chip == chip_id, $sformatf("%s: chip ID %0d/%0d", name, event_in.chip, event_in.trailer_chip));
     omr_log::check(event_in.trailer_l1id == event_in.l1id, $sformatf("%s: trailer L1ID %0d", name, event_in.trailer_l1id));
     omr_log::check(event_in.decode_ok, $sformatf("%s: record decoding: %s", name, event_in.decode_error));
+    if (recovery_checks) judge_recovery(item, event_in, name);
     entries_high = check_tags(item, name);
 
     // L1ID: consecutive, zero after an ECR. While the event-order FIFO is
@@ -269,8 +295,8 @@ class omr_env;
     previous_coalesced = event_in.coalesced;
     previous_bcid = event_in.bcid;
     previous_d = item.d;
-    omr_log::check(!event_in.tag_error, $sformatf("%s: tag error flag", name));
-    omr_log::check(!event_in.timeout || flushable(item), $sformatf("%s: timeout flag", name));
+    omr_log::check(!event_in.tag_error || item.recovery == 1, $sformatf("%s: tag error flag", name));
+    omr_log::check(!event_in.timeout || item.recovery == 1 || item.recovery == 2, $sformatf("%s: timeout flag", name));
     omr_log::check(!event_in.duplicate, $sformatf("%s: duplicate flag", name));
     omr_log::check(allow_stale || !event_in.stale, $sformatf("%s: stale flag", name));
     if (event_in.empty) begin
@@ -285,9 +311,101 @@ class omr_env;
     model.done.push_back(item);
   endfunction
 
-  // Events in the flush window may time out, lose hits or find the pool blocked.
-  function bit flushable(omr_exp_event item);
-    return item.d >= flush_from && item.d <= flush_until;
+  // WATCHDOG RECOVERY
+  // A flush launched in clock L, phase 5 of crossing y, follows a timeout
+  // decided in L-8 to L-1 and reaches the matrix at A = L+8. A descriptor
+  // issued up to crossing y-1 was in the event-order FIFO at the timeout, one
+  // issued in crossing y+1 finds the pool blocked, and crossing y can be either.
+  // Only the timed-out event and the descriptors closed by its flush may lose
+  // hits, and every other event is judged in full.
+  function void judge_recovery(omr_exp_event item, omr_rx_event event_in, string name);
+    int issue = item.issue_lb / PHASES;
+    omr_flush flush = (flush_open >= 0) ? flushes[flush_open] : null;
+    int start;
+    int limit;
+
+    // pool blocked
+    foreach (flushes[i]) begin
+      if (issue != flushes[i].crossing + 1 && (issue != flushes[i].crossing || event_in.timeout)) continue;
+      omr_log::check(event_in.empty, $sformatf("%s: issued in crossing %0d with a tag, while the flush launched in clock %0d blocks the pool", name, issue,
+                                               flushes[i].launch));
+      if (event_in.empty) begin
+        item.recovery = 3;
+        flushes[i].window_events++;
+      end
+    end
+    if (!event_in.timeout) begin
+      if (flush != null && issue < flush.crossing && !event_in.empty)
+        omr_log::error($sformatf("%s: in the event-order FIFO at the timeout before the flush launched in clock %0d, but not flagged timeout", name,
+                                 flush.launch));
+      return;
+    end
+    omr_log::check(!event_in.empty, $sformatf("%s: empty event flagged timeout", name));
+
+    // closed by the flush
+    if (flush != null && issue <= flush.crossing) begin
+      item.recovery = 2;
+      flush.closed++;
+      omr_log::check(event_in.count == 0, $sformatf("%s: closed by the flush launched in clock %0d, but holds %0d records", name, flush.launch, event_in.count));
+      omr_log::check(!event_in.tag_error, $sformatf("%s: closed by the flush launched in clock %0d, with the tag error flag", name, flush.launch));
+      return;
+    end
+
+    // timed out
+    item.recovery = 1;
+    if (flush_next >= flushes.size()) begin
+      omr_log::error($sformatf("%s: timed out, but no flush was launched before its trailer", name));
+      return;
+    end
+    flush_open = flush_next;
+    flush_next++;
+    flush = flushes[flush_open];
+    flush.opener = event_in.l1id;
+    flush.first = item;
+    flush.tag_error = event_in.tag_error;
+    omr_log::check(!event_in.tag_error || upset_losses > 0, $sformatf("%s: ended by a foreign tag, although no token was lost on the way", name));
+    if (upset_losses > 0) upset_losses--;
+    omr_log::check(flush.launch > item.issue_ub, $sformatf("%s: issued in clock %0d, after the flush launched in clock %0d", name, item.issue_lb, flush.launch));
+    // The count starts with the header, which follows the issue and the close of the event before.
+    start = max_int(item.issue_lb, model.last_tagged_close_lb);
+    limit = watchdog_min(issue - 5, flush.crossing);
+    if (!event_in.tag_error && limit > 0)
+      omr_log::check(flush.launch > start + PHASES * (limit - 1),
+                     $sformatf("%s: flush launched in clock %0d, but the header cannot leave before clock %0d (issue %0d, event before closed from %0d) and the limit is %0d crossings",
+                               name, flush.launch, start, item.issue_lb, model.last_tagged_close_lb, limit));
+  endfunction
+
+  function int watchdog_min(int first, int last);
+    int value = model.history_at(watchdog_hist, first);
+    foreach (watchdog_hist[i]) if (watchdog_hist[i].crossing >= first && watchdog_hist[i].crossing <= last) value = min_int(value, watchdog_hist[i].value);
+    return value;
+  endfunction
+
+  function void flush_launched(int clock);
+    omr_flush flush = new();
+    flush.launch = clock;
+    flush.crossing = clock / PHASES;
+    flush.opener = -1;
+    flush.stalled = stall_clock >= clock - PHASES && stall_run >= PHASES;
+    omr_log::check(clock % PHASES == 5, $sformatf("flush launched in phase %0d of crossing %0d, expected phase 5", clock % PHASES, clock / PHASES));
+    flushes.push_back(flush);
+  endfunction
+
+  function void trigger_launched(int clock);
+    if (flushes.size() > 0 && clock > flushes[$].launch && clock <= flushes[$].launch + BCAST_LATENCY)
+      omr_log::error($sformatf("trigger launched in clock %0d, between the flush launch in clock %0d and its arrival", clock, flushes[$].launch));
+  endfunction
+
+  function void output_stalled(int clock);
+    stall_run = (clock == stall_clock + 1) ? stall_run + 1 : 1;
+    stall_clock = clock;
+    if (flushes.size() > 0 && clock <= flushes[$].launch + BCAST_LATENCY + PHASES && stall_run >= PHASES) flushes[$].stalled = 1;
+  endfunction
+
+  function int timed_out_events();
+    int count = 0;
+    foreach (model.done[i]) if (model.done[i].timeout) count++;
+    return count;
   endfunction
 
   // A tag is held from the issue slot of its crossing until its event closes.
@@ -316,13 +434,13 @@ class omr_env;
                      $sformatf("%s: coalesced although at most %0d descriptors can be waiting", name, entries_high));
     end else begin
       omr_log::check(entries_low < EVENT_FIFO_DEPTH - 8, $sformatf("%s: not coalesced although %0d descriptors are waiting", name, entries_low));
-      if (item.empty && !flushable(item))
+      if (item.empty && item.recovery != 3)
         omr_log::check(open_high >= num_tags, $sformatf("%s: flagged empty although at most %0d tags can be in use", name, open_high));
       else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
     item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
     item.pop_lb = previous_close;
-    if (item.empty) item.close_lb = max_int(item.issue_lb, previous_close);
+    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close) + item.records / 2;
     else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close) + item.records / 2;
     model.last_tagged_close_lb = item.close_lb;
     return entries_high;
@@ -342,7 +460,7 @@ class omr_env;
     int limit = int'(model.regs[REG_EVENT_LIMIT]);
     int previous_key = -1;
     bit lenient = event_in.truncated || event_in.stale;
-    bit flushed = flushable(item);
+    bit flushed = item.recovery == 2 || (item.recovery == 1 && !keep_records);
     if (item.latency_fuzzy) return;
     model.collect(item, hits);
     if (hits.num() > 0 && event_in.records.size() > 0) plant_hits(hits);
@@ -587,6 +705,10 @@ class omr_env;
       omr_log::error($sformatf("event L1ID %0d (crossing %0d, decided %0d) never arrived", model.expected[i].l1id, model.expected[i].n, model.expected[i].d));
     foreach (model.reads[i]) omr_log::error($sformatf("readback of %h decided in %0d never arrived", model.reads[i].addr, model.reads[i].d));
     omr_log::check(link.data_blocks + link.control_blocks > 0 || model.events_checked == 0, "link: nothing decoded");
+    if (recovery_checks) begin
+      foreach (flushes[i]) omr_log::check(flushes[i].opener >= 0, $sformatf("flush launched in clock %0d without a timed-out event", flushes[i].launch));
+      omr_log::check(upset_losses == 0, $sformatf("%0d tokens dropped by upsets never ended their event", upset_losses));
+    end
   endfunction
 
   function void summary();

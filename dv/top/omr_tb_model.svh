@@ -66,6 +66,7 @@ class omr_exp_event;
   bit duplicate;
   bit timeout;
   int pop_lb;  // clocks, the close of the event before
+  int recovery;  // 0 none, 1 timed out, 2 closed by the flush, 3 empty in the flush window
 endclass
 
 typedef struct {

@@ -1,18 +1,84 @@
   // Uses the upset sites of top_seu.svh.
   localparam int LOSS_WATCHDOG = 300;  // crossings
 
-`ifdef OMR_TB_FLUSH_WINDOW
-  // Drops the next root token with two upsets, then waits for the watchdog.
+  // FLUSH MONITOR
+  // The periphery's broadcast gives the launch clock of every flush and
+  // tagged trigger. The bench reads it before the clock edge, so the clock is
+  // the one that the edge ends, and the strobe must fall in phase 7.
+  always @(posedge clk) begin
+    if (env != null && env.recovery_checks && rst_n && !awaiting_crossing) begin
+      if (u_dut.u_periphery.bcast_o.bx_strobe) omr_log::check(phase == 7, $sformatf("flush monitor: strobe seen in phase %0d", phase));
+      if (u_dut.u_periphery.bcast_o.flush) env.flush_launched(PHASES * env.crossing + phase);
+      if (u_dut.u_periphery.bcast_o.trig_valid) env.trigger_launched(PHASES * env.crossing + phase);
+      if (u_dut.u_periphery.u_event_builder.evt_valid_o && !u_dut.u_periphery.u_event_builder.evt_ready_i)
+        env.output_stalled(PHASES * env.crossing + phase);
+    end
+  end
+
+  // Waits for the timed-out event of flush `index`, then for the end of its window.
+  task automatic recovery_wait(int index, int limit, string label, output omr_flush flush);
+    int start = env.crossing;
+    flush = null;
+    while (env.flush_open < index && env.crossing < start + limit) @(posedge bx_clk);
+    if (env.flush_open < index) begin
+      omr_log::error($sformatf("%s: no event timed out within %0d crossings, %0d flushes launched", label, limit, env.flushes.size() - index));
+      return;
+    end
+    flush = env.flushes[index];
+    wait_until_crossing(flush.crossing + 3);
+  endtask
+
+  // The counter is compared with the timeout flags received, so it is read
+  // with no event in flight.
+  task automatic recovery_read_count(string label);
+    int pushed = env.crossing;
+    int waited = 0;
+    bit found = 0;
+    omr_log::check(env.model.expected.size() == 0, $sformatf("%s: %0d events in flight at the WATCHDOG_EVENTS read", label, env.model.expected.size()));
+    env.source.push_read(REG_WATCHDOG_EVENTS);
+    while (!found && waited < 400) begin
+      @(posedge bx_clk);
+      waited++;
+      foreach (env.model.reads[i])
+        if (!found && env.model.reads[i].addr == REG_WATCHDOG_EVENTS && env.model.reads[i].d > pushed) begin
+          env.model.reads[i].kind = 0;
+          env.model.reads[i].value = min_int(env.timed_out_events(), 65535);
+          found = 1;
+          omr_log::note($sformatf("%s: WATCHDOG_EVENTS read decided in crossing %0d, expected %0d", label, env.model.reads[i].d,
+                                  env.model.reads[i].value));
+        end
+    end
+    omr_log::check(found, $sformatf("%s: WATCHDOG_EVENTS read never decided", label));
+    drain();
+  endtask
+
+  function automatic void recovery_report(int first);
+    for (int i = first; i < env.flushes.size(); i++) begin
+      string cause = "limit";
+      string output_state = "free";
+      if (env.flushes[i].tag_error) cause = "tag error";
+      if (env.flushes[i].stalled) output_state = "held back";
+      omr_log::note($sformatf("flush %0d: launched in clock %0d, L1ID %0d timed out on its %s, %0d closed, %0d empty in the window, output %s", i,
+                              env.flushes[i].launch, env.flushes[i].opener, cause, env.flushes[i].closed, env.flushes[i].window_events, output_state));
+    end
+  endfunction
+
+  // Tagged events decided after a crossing, which were judged in full.
+  function automatic int exact_events_after(int crossing);
+    int count = 0;
+    foreach (env.model.done[i]) if (env.model.done[i].d > crossing && env.model.done[i].recovery == 0 && !env.model.done[i].empty) count++;
+    return count;
+  endfunction
+
+  // Drops the next root token with two upsets and waits for the recovery.
   // Without traffic, one event at a time is planted until a root token can be dropped.
-  // Events from the oldest one still expected up to two crossings after the
-  // timeout trailer form the flush window, and every later event is checked
-  // in full. Returns the end of the window.
   task automatic loss_and_recovery(string label, int limit, bit quiet, output int window_end);
     int pending[$];
     int planted = -1000;
-    int from;
     int start;
-    omr_exp_event flagged = null;
+    int index = env.flushes.size();
+    bit open = 0;
+    omr_flush flush;
     window_end = env.crossing;
     seu_site = SEU_LOSS_ROOT;
     seu_taken = 0;
@@ -32,61 +98,46 @@
       return;
     end
     omr_log::check(seu_taken, $sformatf("token loss, %s: the two flips did not take", label));
+    if (seu_taken) env.upset_losses++;
     omr_log::check(env.model.expected.size() > 0, $sformatf("token loss, %s: no event open at the flip", label));
     if (env.model.expected.size() == 0) return;
     foreach (env.model.expected[i]) pending.push_back(env.model.expected[i].l1id);
-    from = env.model.expected[0].d;
-    env.flush_from = from;
-    env.flush_until = 1 << 30;
-    omr_log::note($sformatf("token loss, %s: root token dropped in clock %0d, oldest open event L1ID %0d decided in %0d", label,
-                            seu_clock, pending[0], from));
+    omr_log::note($sformatf("token loss, %s: root token dropped in clock %0d, oldest open event L1ID %0d", label, seu_clock, pending[0]));
 
-    // first timeout
-    start = env.crossing;
-    while (flagged == null && env.crossing < start + LOSS_WATCHDOG + 300) begin
-      @(posedge clk);
-      foreach (env.model.done[i]) if (flagged == null && env.model.done[i].timeout && env.model.done[i].d >= from) flagged = env.model.done[i];
+    recovery_wait(index, LOSS_WATCHDOG + 300, $sformatf("token loss, %s", label), flush);
+    window_end = env.crossing;
+    if (flush == null) return;
+    foreach (pending[i]) if (pending[i] == flush.opener) open = 1;
+    omr_log::check(open, $sformatf("token loss, %s: L1ID %0d timed out, it was not open at the loss", label, flush.opener));
+
+    // Alone in the chip, the event is taken at once and times out on the limit.
+    if (quiet) begin
+      omr_log::check(!flush.tag_error, $sformatf("token loss, %s: L1ID %0d flagged tag error with no other event in flight", label, flush.opener));
+      omr_log::check(flush.launch <= flush.first.issue_ub + PHASES * (LOSS_WATCHDOG + 3),
+                     $sformatf("token loss, %s: flush launched %0d clocks after the issue, limit %0d crossings", label,
+                               flush.launch - flush.first.issue_ub, LOSS_WATCHDOG));
     end
-    if (flagged == null) begin
-      omr_log::error($sformatf("token loss, %s: no event flagged timeout within %0d crossings of the loss", label, env.crossing - start));
-      env.flush_until = env.crossing;
-      window_end = env.crossing;
-      return;
-    end
-    begin
-      bit open = 0;
-      foreach (pending[i]) if (pending[i] == flagged.l1id) open = 1;
-      omr_log::check(open, $sformatf("token loss, %s: L1ID %0d timed out, it was not open at the loss", label, flagged.l1id));
-    end
-    omr_log::check(flagged.trailer_crossing - flagged.d >= LOSS_WATCHDOG,
-                   $sformatf("token loss, %s: timeout %0d crossings after the decision, limit %0d", label, flagged.trailer_crossing - flagged.d, LOSS_WATCHDOG));
-    // The pool is blocked for at most 17 clocks after R, so events decided
-    // two crossings after the trailer are past the flush.
-    env.flush_until = flagged.trailer_crossing + 3;
-    window_end = env.flush_until;
-    omr_log::note($sformatf("token loss, %s: L1ID %0d flagged timeout, trailer in crossing %0d, window %0d to %0d", label, flagged.l1id,
-                            flagged.trailer_crossing, from, env.flush_until));
   endtask
-
-  function automatic int loss_events_after(int crossing);
-    int count = 0;
-    foreach (env.model.done[i]) if (env.model.done[i].d > crossing) count++;
-    return count;
-  endfunction
 
   task automatic test_token_loss();
     real density;
     int quiet_end;
     int busy_end;
+    int printed;
     if (!$value$plusargs("density=%f", density)) density = 0.00094;
+    if ($value$plusargs("errors_printed=%d", printed)) omr_log::max_printed = printed;
     if (CORE_ROWS != 8 || CORE_COLS != 8) $fatal(1, "token loss: the upset sites are mapped for 8 x 8 cores only");
     bench_start();
     wait_lock();
+    env.recovery_checks = 1;
+    // every record of the event reached the root ahead of its token
+    env.keep_records = 1;
     write_reg(REG_LATENCY, 100);
     write_reg(REG_WATCHDOG, LOSS_WATCHDOG);
     write_reg(REG_STATUS_PERIOD, 700);
     random_traffic(30, density);
     drain();
+    recovery_read_count("token loss, before");
 
     // LOSS WITH NO TRIGGER UNTIL THE TIMEOUT
     env.sensor.density = density;
@@ -99,10 +150,11 @@
     wait_crossings(4);
     $asserton(0, u_dut.u_periphery.u_merge_tree);
     seu_loss_alone = 0;
-    env.flush_from = 1 << 30;
-    env.flush_until = -1;
     random_traffic(60, density);
-    omr_log::check(loss_events_after(quiet_end) >= 40, $sformatf("token loss: only %0d events after the first recovery", loss_events_after(quiet_end)));
+    drain();
+    recovery_read_count("token loss, no traffic");
+    omr_log::check(exact_events_after(quiet_end) >= 40, $sformatf("token loss: only %0d events judged in full after the first recovery",
+                                                                  exact_events_after(quiet_end)));
 
     // LOSS UNDER TRAFFIC
     env.sensor.random_on = 1;
@@ -117,17 +169,15 @@
     wait_crossings(4);
     env.sensor.random_on = 0;
     drain();
-    omr_log::check(loss_events_after(busy_end) >= 40, $sformatf("token loss: only %0d events after the second recovery", loss_events_after(busy_end)));
+    recovery_read_count("token loss, under traffic");
+    omr_log::check(exact_events_after(busy_end) >= 40, $sformatf("token loss: only %0d events judged in full after the second recovery",
+                                                                 exact_events_after(busy_end)));
 
-    // counters and no reset
+    // one flush per loss, no reset
+    recovery_report(0);
+    omr_log::check(env.flushes.size() == 2, $sformatf("token loss: %0d flushes for two lost tokens", env.flushes.size()));
     seu_read_others();
     drain();
     omr_log::check(env.resets == 1, $sformatf("token loss: %0d resets", env.resets));
     finish_test(100);
   endtask
-`else
-  task automatic test_token_loss();
-    omr_log::error("token loss: the environment has no flush window, so the timeout events of a recovery cannot be expected");
-    finish_test(1);
-  endtask
-`endif
