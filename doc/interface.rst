@@ -637,9 +637,9 @@ it takes records until the root token of that tag and closes the event.
   flagged ``duplicate``.
 - A record with the ``stale`` flag sets the event's ``stale`` flag.
 - An event not closed within ``watchdog_limit`` crossings of its descriptor
-  reaching the head of the FIFO, not counting crossings in which the output was
-  back-pressured, is ended in the same way with ``timeout`` alone. A limit of
-  zero disables the watchdog.
+  being taken, not counting crossings in which the output was back-pressured,
+  is ended in the same way with ``timeout`` alone. A limit of zero disables the
+  watchdog.
 
 An empty or coalesced descriptor closes at once as a header and a trailer.
 
@@ -654,11 +654,13 @@ An empty or coalesced descriptor closes at once as a header and a trailer.
 - ``duplicate`` pulses once per suppressed record, on consecutive clocks when
   one beat holds two. ``truncated`` and ``watchdog`` pulse once per flagged
   event.
-- The watchdog applies to tagged events only. Its count starts when the
-  descriptor is taken and the header is sent, and a crossing counts only when
-  the output was ready in all of its clocks. The compare with the limit is
-  registered, so the event takes no root beat from the clock after its count
-  reaches ``watchdog_limit`` and ends in that clock.
+- The watchdog applies to tagged events only. Its count starts at zero when
+  the descriptor is taken and the header is sent. It then rises at every
+  strobe after that clock that ends a crossing in which the output was ready
+  in all clocks. The crossing in progress at the take counts as well, so an
+  event can end ``watchdog_limit - 1`` whole crossings after its header. The
+  compare with the limit is registered, so the event takes no root beat from
+  the clock after its count reaches ``watchdog_limit`` and ends in that clock.
 - An empty descriptor with a count above one, or with the coalesced flag, is a
   run entry. A count of zero is taken as one.
 - The tag is released one clock after the trailer enters the output register.
