@@ -73,9 +73,7 @@ Checks with reduced scope
   the broadcast spine and the hit-OR chain. The matrix level as one unit does
   not fit the machine. The configuration return along the matrix edge uses the
   same edge-OR station as the hit-OR chain, 13 bits wide instead of 4, and is
-  not synthesized at that width. Its figures were measured on the RTL before the
-  token path was triplicated and the reset distribution changed, and have not
-  been measured again.
+  not synthesized at that width.
 - The top-level upset test reaches the column heads, end-of-column FIFOs, merge
   nodes and event builder only. The sites inside the core sit in the core's
   Verilator library, and the ``column`` and ``token_upset`` unit tests cover

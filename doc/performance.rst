@@ -350,65 +350,65 @@ and the record coder and the bit packer in the formatter.
      - Flops
      - Area (um^2)
    * - core (``omr_core``)
-     - 80,877
-     - 7,754
-     - 10,190
+     - 84,025
+     - 7,787
+     - 10,508
    * - column without its cores (column head and spine)
-     - 4,964
-     - 1,383
-     - 838
+     - 5,041
+     - 1,388
+     - 843
    * - broadcast spine
-     - 9,679
-     - 536
-     - 863
+     - 9,741
+     - 539
+     - 868
    * - hit-OR chain
      - 130
      - 28
      - 20
    * - periphery
-     - 413,928
-     - 71,413
-     - 59,579
+     - 435,837
+     - 74,141
+     - 62,112
    * - 56 end-of-column FIFOs
-     - 295,548
+     - 304,539
      - 49,168
-     - 41,387
+     - 41,849
    * - merge tree
-     - 58,876
-     - 11,340
-     - 8,426
+     - 71,660
+     - 13,980
+     - 10,473
    * - trigger and tag manager
-     - 25,063
-     - 4,645
-     - 3,532
+     - 25,161
+     - 4,675
+     - 3,546
    * - register file
-     - 9,942
+     - 9,857
      - 2,150
-     - 1,507
+     - 1,504
    * - lanes
-     - 7,821
+     - 7,849
      - 1,326
-     - 1,132
+     - 1,131
    * - formatter
-     - 6,232
+     - 6,235
      - 876
-     - 841
+     - 832
    * - loss sum
-     - 4,180
+     - 3,931
      - 780
-     - 741
+     - 719
    * - event builder
-     - 2,896
-     - 585
-     - 450
+     - 3,089
+     - 615
+     - 475
    * - command decoder
      - 1,504
      - 211
      - 204
    * - block FIFO, with its four macros
-     - 938
+     - 947
      - 174
-     - 1,232
+     - 1,233
    * - ADC sequencer
      - 777
      - 119
@@ -417,14 +417,18 @@ and the record coder and the bit packer in the formatter.
      - 101
      - 20
      - 15
-   * - reset pipe, chip ID synchronizer and SEU gather
-     - 50
-     - 19
-     - 10
+   * - periphery copies of the flush
+     - 129
+     - 25
+     - 17
+   * - reset pipe and stage, chip ID synchronizer and SEU gather
+     - 58
+     - 22
+     - 12
 
-The core takes 10,190 um^2 of cells against its 400 x 400 um footprint
-(160,000 um^2), which is 6.4 %. The full-chip digital area is 27.50 mm^2:
-27.39 mm^2 for the 2,688 cores, 0.060 mm^2 for the periphery and 0.048 mm^2
+The core takes 10,508 um^2 of cells against its 400 x 400 um footprint
+(160,000 um^2), which is 6.6 %. The full-chip digital area is 28.35 mm^2:
+28.24 mm^2 for the 2,688 cores, 0.062 mm^2 for the periphery and 0.048 mm^2
 for the matrix level (56 columns without cores, the spine and the hit-OR
 chain).
 
@@ -439,8 +443,8 @@ Timing
      - Setup, BC
      - Hold, BC
    * - core
-     - 402
-     - 466
+     - 399
+     - 463
      - 1
    * - column without its cores
      - 1,658
@@ -455,58 +459,58 @@ Timing
      - 1,691
      - 17
    * - periphery
-     - 1,251
-     - 1,527
+     - 1,270
+     - 1,536
      - -19
    * - 56 end-of-column FIFOs
-     - 1,414
-     - 1,604
+     - 1,416
+     - 1,602
      - 25
    * - merge tree
-     - 2,194
-     - 2,628
+     - 2,180
+     - 2,620
      - 11
    * - trigger and tag manager
-     - 2,076
-     - 2,570
+     - 2,017
+     - 2,554
      - 27
    * - register file
      - 1,587
      - 1,684
      - 1
    * - lanes
-     - 2,305
-     - 2,684
+     - 2,292
+     - 2,678
      - 16
    * - formatter
-     - 2,204
-     - 2,637
+     - 2,182
+     - 2,625
      - 17
    * - loss sum
-     - 1,251
-     - 1,527
+     - 1,270
+     - 1,536
      - 11
    * - event builder
-     - 1,981
-     - 2,527
-     - 26
+     - 2,031
+     - 2,552
+     - 17
    * - command decoder
      - 1,714
      - 1,747
      - 14
    * - block FIFO
-     - 2,469
-     - 2,740
+     - 2,464
+     - 2,744
      - -19
    * - ADC sequencer
      - 1,477
      - 1,635
      - 21
    * - calibration sequencer
-     - 2,630
-     - 2,837
+     - 2,619
+     - 2,832
      - 18
-   * - reset pipe, chip ID synchronizer and SEU gather
+   * - reset pipe and stage, chip ID synchronizer and SEU gather
      - 1,740
      - 1,759
      - 1
@@ -514,9 +518,8 @@ Timing
 A unit's slack is that of the worst path ending in it. No path fails setup at
 WC, so no RTL was changed for timing. The worst paths of the core, the
 periphery and the loss sum start at input ports and are set by the two port
-delays. Between registers the worst slack at WC is 1,781 ps in the core (the
-readout's token state to a region entry) and 1,981 ps in the periphery (in
-the event builder).
+delays. Between registers the worst slack at WC is 1,815 ps in the core and
+2,017 ps in the periphery (in the trigger and tag manager).
 
 The one hold failure is at the write data of the block FIFO macros. The
 formatter's output register drives them directly, and the macro's Liberty
@@ -528,8 +531,8 @@ Triplication
 ~~~~~~~~~~~~
 
 Every triplicated register kept its three copies through synthesis. The
-netlists hold 1,227 groups in the periphery, 34 in the column and one in the
-core (the readout's token state).
+netlists hold 1,237 groups in the periphery, 34 in the column and four in the
+core.
 
 Gate level
 ~~~~~~~~~~
@@ -543,8 +546,8 @@ injected into a netlist.
 Layout
 ~~~~~~
 
-The periphery is about 414,000 cells, 71 % of them in the end-of-column
+The periphery is about 436,000 cells, 70 % of them in the end-of-column
 FIFOs, plus four register-file macros. A 64 x 64 matrix holds 64 cores, or
-about 5.2 million cells and 0.50 million flops, and the full matrix about
-217 million cells, so the core is best hardened once and placed as a macro
+about 5.4 million cells and 0.50 million flops, and the full matrix about
+226 million cells, so the core is best hardened once and placed as a macro
 rather than flattened into the matrix.

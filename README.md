@@ -106,9 +106,8 @@ for 20,000 triggers in one run.
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
 point hit, and all 15 cover points (goal 90 %, 90 % and all).
 
-`make synth`, run once on the same earlier RTL, met setup at 320 MHz at both
-corners for every unit it covers (worst slack +402 ps in the core at the slow
-corner). A core is 80,877 cells, 6.4 % of its 400 x 400 um footprint, and hold
-at the fast corner fails by 19 ps into the block-FIFO macro before clock-tree
-synthesis. Known issues, including everything not yet built or
+`make synth` met setup at 320 MHz at both corners for every unit it covers
+(worst slack +399 ps in the core at the slow corner). A core is 84,025 cells,
+6.6 % of its 400 x 400 um footprint, and hold at the fast corner fails by
+19 ps into the block-FIFO macro before clock-tree synthesis. Known issues, including everything not yet built or
 measured, are listed in `doc/known_issues.rst`.
