@@ -5,16 +5,6 @@ Every missed target, failing test, unmeasured figure and feature not yet built
 is listed here with its reason. A failing test listed as ``- Test ``name``:``
 runs in ``make test`` and is reported, but does not fail the run.
 
-Failing tests
--------------
-
-- Test ``top_watchdog``: with a watchdog limit of two crossings under dense
-  traffic, the flush does not empty the readout of every column. The design's
-  own assertion ``a_flush_empties`` fires in the matrix, and a later event
-  holds hits of the flushed crossing and misses as many of its own. The test
-  also sees a timeout sooner after the descriptor was taken than the limit
-  allows.
-
 Missed targets
 --------------
 
