@@ -14,6 +14,14 @@ Missed targets
   lost except flagged truncations is missed. A deeper region buffer or a flag
   for events of a crossing with lost hits would be needed.
 
+Coverage
+--------
+
+- Coverage ``user``: the cover point ``c_size_192x224`` of the top-level
+  testbench is hit only by ``top_large`` and ``top_large_event``, which run in
+  ``make test-top`` and not in ``make test`` (see below), so ``make coverage``
+  reports 31 of 32 cover points.
+
 Features not yet built
 ----------------------
 
