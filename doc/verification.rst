@@ -126,13 +126,133 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - Measured
    * - lines of RTL with every point hit
      - 90 %
-     - 95 % (761 of 795)
+     - 95 % (783 of 817)
    * - branches of RTL
      - 90 %
-     - 99 % (728 of 732)
+     - 99 % (747 of 751)
    * - cover points
      - all
-     - 15 of 15
+     - 31 of 32 (``c_size_192x224`` is hit by ``make test-top`` only)
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.
+
+Gate level
+----------
+
+``make gate`` runs three benches on the netlists of ``make synth``. It reads
+them from ``build/synth`` or from the folder in ``SYNTH_BUILD``, and
+``OMR_RTL_ROOT`` names the RTL they were made from when that is not the
+working tree. Each bench ends with one line, ``gate NAME: passed`` or ``gate
+NAME: FAILED`` with the reason. It passes only when its bench printed a pass
+after its checks ran, and a missing netlist, tool or parameter fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Netlists and simulator
+     - Checks
+   * - ``gate_reset``
+     - periphery, Icarus
+     - every output known on each of 400 clocks after a reset from X
+   * - ``gate_upset``
+     - periphery, Icarus, a golden run and an upset run
+     - one copy of every triplicated register flipped under traffic
+   * - ``gate_top``
+     - core of ``make synth`` and a periphery of two columns, Verilator
+     - top-level tests ``main`` and ``regs`` at 2 x 2 cores
+
+Icarus runs the platform's cell models. Under Verilator 5.052 the table
+primitives of the platform's flop models let a chain of flops advance two
+stages on one clock edge, which showed as ``bx_clk_o`` rising two edges early
+after reset. ``gate_top`` therefore takes clocked models of the two flops the
+netlists use, written from their Liberty functions, together with the
+platform's combinational cells. A netlist with any other sequential cell fails
+to build.
+
+Upsets
+~~~~~~
+
+A script finds the triplicated registers of the periphery netlist by the names
+of their kept copy modules, so the list follows every synthesis run. It picks
+one flop of one copy in each group, rotating through the copies and the bits.
+The bench forces the data net inside that flop cell through one rising edge,
+so the copy stores the inverse of its data. The cell's ``D`` pin cannot be
+used, because Icarus may merge it with the net that feeds the other two
+copies.
+
+The bench locks the command decoder with sync frames, sets the latency to 16
+and then sends a trigger in every frame. A column model answers every
+broadcast trigger with up to two records and the end token in each column.
+Flips start once four triggers have been broadcast. Up to eight groups of one
+unit kind are flipped on one edge, with eight clocks between two kinds,
+because the column FIFOs and the merge tree report to one source of
+``SEU_LOGIC`` with different delays. Within a kind the delay is taken to be
+the same. The upset run must show the following.
+
+- The flipped copy holds the inverse of the other two after the edge, and all
+  three agree one clock later.
+- Every output equals that of the golden run on every clock up to the final
+  counter reads.
+- ``SEU_REGS`` equals the number of flips in the register file and
+  ``SEU_LOGIC`` the number of flip clocks outside it, since corrections that
+  meet in one OR on the same clock count once. Both read zero in the golden
+  run.
+- Every column word is taken before the end.
+
+Register reads are sent as commands built from the symbol table of the
+specification. The bench takes the readback at the port of the register file,
+which synthesis keeps as a module, rather than decoding the lanes.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The periphery of ``make synth`` has 56 columns. Verilator needed 1.7 GB to
+build the core netlist of 80,000 cells, so the periphery of 414,000 cells
+would need far more than the 4 GB a run may take. ``gate_top`` therefore
+synthesizes a periphery of two columns with the same flow and settings and
+redoes it whenever the core netlist is newer. The core takes its row as a
+port, so the core netlist of ``make synth`` sits in all four positions, built
+once as a Verilator library. The matrix level (``omr_matrix``, ``omr_broadcast``,
+``omr_column``, ``omr_column_head``, ``omr_edge_or``, ``omr_hit_or``) and the
+wrappers are RTL. Buffer depth, tag count and latency come from the synthesis
+settings, and the bench checks the column count and the broadcast width of
+both netlists against the RTL.
+
+The bench includes the harness of the top-level testbench and those of its
+tests that use ports only. ``main`` runs with 30 triggers at a hit density of
+0.005. The reset test is left out, because at 2 x 2 cores its traffic never
+keeps every part busy, in RTL as well.
+
+Results
+~~~~~~~
+
+The figures below are from netlists synthesized before the readout flush was
+built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``gate_reset``
+     - passed
+     - 6 minutes
+     - 4.9 GB, while Icarus reads the periphery
+   * - ``gate_upset``
+     - passed, all 1,227 groups flipped during 29 triggers and 1,909 column
+       words, 2,018 clocks equal to the golden run, ``SEU_REGS`` 31 and
+       ``SEU_LOGIC`` 151
+     - 40 minutes for both runs
+     - 4.9 GB, while Icarus reads the periphery
+   * - ``gate_top``
+     - passed, ``main`` with 30 events and 47 hits checked, ``regs``
+     - 20 minutes with synthesis and builds, then 1 minute
+     - 1.8 GB
+
+A run that flipped two copies of each group instead of one, made by hand on
+the two-column periphery, failed with outputs that differed from the golden
+run on 654 clocks.

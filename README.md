@@ -104,7 +104,9 @@ triggers uses a model of the region buffers. The RTL chip simulates too slowly
 for 20,000 triggers in one run.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
-point hit, and all 15 cover points (goal 90 %, 90 % and all).
+point hit, and 31 of 32 cover points (goal 90 %, 90 % and all). The point it
+misses, the 192 x 224 matrix, is reached only by `make test-top` and is listed
+in `doc/known_issues.rst`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
 (worst slack +399 ps in the core at the slow corner). A core is 84,025 cells,
