@@ -34,7 +34,7 @@ synth:
 	syn/synth.sh
 
 gate:
-	dv/gate/run.sh gate_reset
+	status=0; for name in gate_reset gate_upset gate_top; do dv/gate/run.sh $$name || status=1; done; exit $$status
 
 clean:
 	rm -rf build
