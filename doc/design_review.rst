@@ -132,8 +132,9 @@ is not yet built, or that fails, also stands in the known-issues list.
      - upset unprotected
      - Each copy is a module kept through synthesis. ``make elab`` counts the
        copies after optimisation.
-     - ``make elab`` (copies counted after flattening and optimisation).
-       The gate-level upset test is not built
+     - ``make elab`` (copies counted after flattening and optimisation),
+       ``make gate`` (``gate_upset`` flips one copy of every group in the
+       periphery netlist)
    * - R2-4
      - The expiry sweep moves one stamp per clock while regions look once per
        crossing, so swept stamps are missed and stale hits take a later tag.

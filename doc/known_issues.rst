@@ -29,9 +29,15 @@ Features not yet built
   exists. Hold at the fast corner fails by 19 ps into the block-FIFO macro
   before clock-tree synthesis (``make synth``), which hold repair after the
   clock tree is expected to fix.
-- The gate-level runs cover the periphery's reset from X only. A gate-level
-  top-level test and the gate-level upset test of the triplicated registers are
-  not built.
+- ``gate_top`` runs a periphery of two columns synthesized with the same
+  settings, because Verilator cannot build the 56-column periphery netlist
+  within 4 GB. Under Verilator 5.052 the platform's flop models let a chain of
+  flops advance two stages on one edge, so ``gate_top`` uses flop models written
+  from the Liberty functions. Icarus peaks at 4.9 GB while it reads the
+  56-column periphery netlist.
+- The full ``gate_upset`` run (every group of the 56-column periphery) was made
+  on netlists synthesized before the readout flush was built. On the present
+  RTL it ran on a two-column periphery only.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

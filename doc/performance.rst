@@ -537,11 +537,10 @@ core.
 Gate level
 ~~~~~~~~~~
 
-``make gate`` runs the synthesized periphery in Icarus with the platform's
-cell models, starting from X. It holds reset for 16 clocks and then checks
-that every output is known on each of the next 400 clocks, which passes. The
-periphery was not run through a directed test at gate level, and no upset was
-injected into a netlist.
+``make gate`` runs three benches on the netlists of ``make synth``: the
+periphery's reset from X, one upset in every triplicated register group of the
+periphery under traffic, and top-level tests on a 2 x 2 chip built from the
+core netlist. The benches and their results are in the verification plan.
 
 Layout
 ~~~~~~

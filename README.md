@@ -58,7 +58,7 @@ make coverage  # line, branch and cover-point coverage of the last make test
 make formal    # SymbiYosys proofs
 make mutants   # the drawn one-line faults against their tests
 make synth     # ASAP7 synthesis and timing per unit at both corners (not in CI)
-make gate      # gate-level reset check of the periphery netlist (not in CI)
+make gate      # gate-level reset, upset and top-level benches on the netlists (not in CI)
 make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 ```
 
