@@ -91,7 +91,8 @@ Checks with reduced scope
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
   only, because their build took 20 minutes of wall time on the loaded
   development machine and the chip simulates at about 200 clocks per second
-  at that size. Neither completed a run in this landing.
+  at that size. Both were run once in this landing and passed (320 s and 443 s of
+  simulation after the build).
 - The inefficiency on the RTL chip was measured over 459 triggers at 8 x 8
   cores and 243 at 48 x 2 cores only, because the chip simulates at a few
   hundred clocks per second and 20,000 triggers take 6.3 and 10.7 hours. The
