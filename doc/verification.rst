@@ -229,7 +229,9 @@ Results
 ~~~~~~~
 
 The figures below are from netlists synthesized before the readout flush was
-built.
+built. On the netlist of the present RTL, ``gate_reset`` fails (listed as a
+known issue), ``gate_upset`` passed on a two-column periphery with 97 groups,
+and ``gate_top`` was not run to completion.
 
 .. list-table::
    :header-rows: 1
