@@ -38,7 +38,7 @@ Features not yet built
 - The full ``gate_upset`` run (every group of the 56-column periphery) was made
   on netlists synthesized before the readout flush was built. On the present
   RTL it ran on a two-column periphery only.
-- Test ``gate_reset`` (``make gate``, not in CI) fails on the periphery netlist
+- The gate-level bench ``gate_reset`` (``make gate``, not in CI) fails on the periphery netlist
   of the present RTL. It reports an unknown output on all 400 clocks after
   reset, although the outputs it prints (lanes, broadcast, calibration, ADC and
   column ready) read as known. It passed on the netlist from before the readout
