@@ -43,8 +43,6 @@ Features not yet built
   reset, although the outputs it prints (lanes, broadcast, calibration, ADC and
   column ready) read as known. It passed on the netlist from before the readout
   flush. The cause was not found before the end of this landing.
-- ``gate_top`` was not run to completion on the netlists of the present RTL
-  before the end of this landing.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
