@@ -30,7 +30,6 @@ module omr_periphery
     input  logic                                          matrix_seu_i
 );
 
-  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int unsigned FLUSH_GROUP = 8;  // columns per copy of the flush
   localparam int unsigned FLUSH_GROUPS = (CORE_COLS + FLUSH_GROUP - 1) / FLUSH_GROUP;
 

@@ -4,8 +4,7 @@
 module omr_event_builder
   import omr_pkg::*;
 #(
-    parameter  int unsigned NUM_TAGS     = 32,
-    localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1)
+    parameter int unsigned NUM_TAGS = 32
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

@@ -4,9 +4,8 @@
 module omr_trigger_manager
   import omr_pkg::*;
 #(
-    parameter  int unsigned NUM_TAGS     = 32,
-    parameter  int unsigned MAX_LATENCY  = 500,
-    localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1)
+    parameter int unsigned NUM_TAGS    = 32,
+    parameter int unsigned MAX_LATENCY = 500
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,

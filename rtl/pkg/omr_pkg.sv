@@ -51,6 +51,7 @@ package omr_pkg;
   localparam int unsigned BLOCK_FIFO_DEPTH = 256;
   localparam int unsigned EOC_FIFO_DEPTH = 16;
   localparam int unsigned EVENT_FIFO_DEPTH = 64;
+  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);  // event-order FIFO fill
   localparam int unsigned MIN_SERVICE_SLOTS = 16;
   localparam int unsigned READBACK_DEPTH = 16;
 

@@ -8,7 +8,6 @@ module tb_event_builder
 
   localparam longint unsigned CYCLE_LIMIT = 4_000_000;
   localparam int unsigned FULL_MATRIX = MAX_CORE_COLS * MAX_CORE_ROWS * REGIONS_PER_CORE;
-  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int unsigned FLUSH_PHASE = 5;
 
   // CLOCK, RESET, STROBE

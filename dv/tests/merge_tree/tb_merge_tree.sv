@@ -55,7 +55,6 @@ module tb_merge_tree
   knobs_t knobs;
 
   // DESIGN
-  localparam int unsigned FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int unsigned FLUSH_PHASE = 5;
 
   logic        [   CORE_COLS-1:0] col_valid;

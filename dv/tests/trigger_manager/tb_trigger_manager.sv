@@ -28,7 +28,6 @@ module tb_trigger_manager;
 
   localparam longint WATCHDOG_CLOCKS = 4_000_000;
   localparam int UPSET_TARGETS = 12;
-  localparam int FIFO_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
 
   typedef enum int {
     FRAME_IDLE,
