@@ -26,7 +26,9 @@ args=""
 vflags=""
 [ -f "$dir/vflags" ] && vflags=$(cat "$dir/vflags")
 
-common_flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
+# The C++ is compiled at -O1 instead of Verilator's -Os. A 56-column merge tree
+# then builds in a quarter of the time, and the chip simulates a fifth faster.
+common_flags="--timing --assert -O2 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
 # The core library is built without coverage, because counts read back from
 # a Verilator library come out as garbage. Its files are covered by the tests
@@ -62,6 +64,8 @@ stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
 jobs=${OMR_BUILD_JOBS:-$(nproc)}
 rtl_list=$build/rtl.f
 libs=""
+
+build_start=$SECONDS
 
 # CORE LIBRARY
 if [ -f "$dir/core_library" ]; then
@@ -111,10 +115,14 @@ fi
 # only stops a crashed simulator, and a test folder may raise it in wall_limit.
 wall_limit=1200
 [ -f "$dir/wall_limit" ] && wall_limit=$(cat "$dir/wall_limit")
+# The build time includes any wait for a test that shares the build.
+build_seconds=$((SECONDS - build_start))
 cd "$build"
 rm -f coverage.dat
+run_start=$SECONDS
 timeout "$wall_limit" "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $run_flags $args 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
+echo "seconds: build $build_seconds, run $((SECONDS - run_start))"
 if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" || ! grep -q "^TEST PASSED" "$build/run.log"; then
   echo "TEST FAILED: $name"
   exit 1

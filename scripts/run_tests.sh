@@ -69,6 +69,11 @@ for name in $tests; do
     tail -n 20 "$results/$name.log"
   fi
 done
+# The ten longest tests, build (or wait for a shared build) plus run.
+for name in $tests; do
+  grep -h -oP '^seconds: build \K[0-9]+, run [0-9]+' "$results/$name.log" 2>/dev/null |
+    awk -v name="$name" -F', run ' '{ print $1 + $2, $1, $2, name }'
+done | sort -rn | head -n 10 | awk '{ printf "slowest: %s, build %s s, run %s s\n", $4, $2, $3 }'
 echo "known issues failing: $known_failed"
 echo "test: $passed passed, $((failed + known_failed)) failed"
 [ "$failed" -eq 0 ]

@@ -37,40 +37,51 @@ module tb_top #(
 `include "top_token_loss.svh"
 `include "top_watchdog.svh"
 
+  // Each test runs in an initial block of its own. Verilator inlines every task
+  // into the process that calls it, and one process holding all the tests made
+  // a single C++ function that took eight minutes to compile.
   initial begin
     string name;
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test named, pass +test=NAME");
     $display("test %s, %0d x %0d cores, buffer depth %0d, %0d tags, maximum latency %0d", name, CORE_ROWS, CORE_COLS,
              BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY);
-    case (name)
-      "bcid_wrap": test_bcid_wrap();
-      "burst": test_burst();
-      "calib": test_calib();
-      "cmd_slip": test_cmd_slip();
-      "dr1": test_dr1();
-      "dr2": test_dr2();
-      "dr3": test_dr3();
-      "dr5": test_dr5();
-      "dr7": test_dr7();
-      "dr8": test_dr8();
-      "ecr_bcr": test_ecr_bcr();
-      "ecr_tags": test_ecr_tags();
-      "event_limit": test_event_limit();
-      "expiry": test_expiry();
-      "lanes": test_lanes();
-      "large": test_large();
-      "large_event": test_large_event();
-      "main": test_main();
-      "params": test_params();
-      "regs": test_regs();
-      "reset": test_reset();
-      "reset_access": test_reset_access();
-      "seu": test_seu();
-      "token_loss": test_token_loss();
-      "watchdog": test_watchdog();
-      default: $fatal(1, "unknown test %s", name);
-    endcase
+    if (!(name inside {"bcid_wrap", "burst", "calib", "cmd_slip", "dr1", "dr2", "dr3", "dr5", "dr7", "dr8", "ecr_bcr",
+                       "ecr_tags", "event_limit", "expiry", "lanes", "large", "large_event", "main", "params", "regs",
+                       "reset", "reset_access", "seu", "token_loss", "watchdog"}))
+      $fatal(1, "unknown test %s", name);
   end
+
+`define OMR_TB_TEST(name) \
+  initial begin \
+    string test; \
+    if ($value$plusargs("test=%s", test) && test == `"name`") test_``name(); \
+  end
+
+  `OMR_TB_TEST(bcid_wrap)
+  `OMR_TB_TEST(burst)
+  `OMR_TB_TEST(calib)
+  `OMR_TB_TEST(cmd_slip)
+  `OMR_TB_TEST(dr1)
+  `OMR_TB_TEST(dr2)
+  `OMR_TB_TEST(dr3)
+  `OMR_TB_TEST(dr5)
+  `OMR_TB_TEST(dr7)
+  `OMR_TB_TEST(dr8)
+  `OMR_TB_TEST(ecr_bcr)
+  `OMR_TB_TEST(ecr_tags)
+  `OMR_TB_TEST(event_limit)
+  `OMR_TB_TEST(expiry)
+  `OMR_TB_TEST(lanes)
+  `OMR_TB_TEST(large)
+  `OMR_TB_TEST(large_event)
+  `OMR_TB_TEST(main)
+  `OMR_TB_TEST(params)
+  `OMR_TB_TEST(regs)
+  `OMR_TB_TEST(reset)
+  `OMR_TB_TEST(reset_access)
+  `OMR_TB_TEST(seu)
+  `OMR_TB_TEST(token_loss)
+  `OMR_TB_TEST(watchdog)
 
   // PARAMETER RANGES
   int unsigned events_seen;
