@@ -1159,19 +1159,24 @@ Triplication
 The control state of the command decoder, the trigger and tag manager, the
 event builder and the register file is held in triplicated registers that are
 voted and scrubbed every clock. So is every flop that carries a token or its tag
-from the column head to the event builder.
+from the column head to the event builder, and so are the timing fields of the
+broadcast (``bx_strobe``, ``bx_stamp``, ``expire_valid``, ``expire_stamp``,
+``trig_valid``, ``trig_stamp``, ``trig_tag`` and ``flush``) along the matrix
+edge and in every core.
 
-.. list-table:: Triplicated token path
+.. list-table:: Triplicated state
    :header-rows: 1
 
    * - Unit
      - Triplicated state
+   * - edge spine
+     - timing fields of every edge station and column pad register
    * - column head
-     - broadcast tap (trigger valid and tag), tag queue, queue pointers and
-       delay line
+     - broadcast tap (trigger valid and tag, ``flush``), tag queue, queue
+       pointers and delay line
    * - core
-     - readout token state, column stage valid bits, token flag and tag of
-       both entries
+     - timing fields of the broadcast register, readout token state, column
+       stage valid bits, token flag and tag of both entries
    * - end-of-column FIFO
      - pointers, fill level, held beat, token flag and tag of every stored word
    * - merge node
@@ -1187,15 +1192,28 @@ from the column head to the event builder.
 Record data (stale flag, core row, region, column, hit map and ToT) is not
 protected. An upset there can change a record, but it cannot move a word into
 another event or stop the readout. The tags in the merge tree are triplicated,
-because the builder ends an event on a record of another tag. The trigger
-fields of the spine and of the core broadcast registers are not protected
-either, and the register file holds its own data storage.
+because the builder ends an event on a record of another tag. The register
+file holds its own data storage.
+
+The setup fields of the broadcast (``tot_limit``, ``tw_enable``,
+``tw_threshold`` and the pixel configuration request) stay single, because the
+register file drives them every clock from its triplicated registers and an
+upset is gone on the next clock. It matters only when it meets a pixel
+configuration request, which it can drop or alter, or when it turns an idle
+clock into a request made from the present register values. A read-back of
+the pixel finds either case. The column spine, the registers between the foot
+of a column and its cores, is single as well. An upset there reaches some cores
+of that column for one clock, where it can tag the wrong entry or flush part of
+the column.
 
 We triplicate the token path rather than protect it with a SEC-DED code. Over
 the 2,688 column stages the area difference is well under 0.1 % of the matrix,
 and a vote is one gate level, so no decoder sits on the valid, ready or
 token-take paths. Valid and ready remain flop outputs behind the vote. The
 wrapper marks its three copies to be kept, so synthesis cannot merge them.
+The broadcast timing fields are triplicated too, rather than given parity,
+because a parity check would find the upset only after the wrong entry had been
+tagged. They add 74 flops to every core, about 1 % of its flops.
 
 Every correction outside the register file counts in ``SEU_LOGIC``, once per
 upset. Each copy is rewritten from the vote every clock, so an upset makes the
@@ -1204,7 +1222,9 @@ back-pressure or the entry is empty. Cores and column heads report through the
 return chain of their column, and the end-of-column FIFOs and merge nodes
 and the periphery copies of ``flush`` through a registered OR tree in groups
 of eight, which is the fifth source of
-``SEU_LOGIC``. Corrections that meet in one OR on the same clock count once.
+``SEU_LOGIC``. The edge spine gathers its corrections in its own registered OR
+along the edge, which meets the column returns in the last register of the
+matrix. Corrections that meet in one OR on the same clock count once.
 Two upsets in the copies of one bit within one clock are not corrected. The
 watchdog recovers the event they break.
 

@@ -11,8 +11,9 @@ module omr_broadcast
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  bcast_t                 bcast_i,
-    output bcast_t [CORE_COLS-1:0] foot_o,   // filtered for its own column
-    output logic                   strobe_o  // bx_strobe as the regions see it
+    output bcast_t [CORE_COLS-1:0] foot_o,    // filtered for its own column
+    output logic                   strobe_o,  // bx_strobe as the regions see it
+    output logic                   seu_o      // a spine register corrected
 );
 
   localparam int unsigned LEFT_COLS = CORE_COLS / 2;
@@ -24,10 +25,64 @@ module omr_broadcast
   `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
   `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < BCAST_LATENCY)
 
+  // TIMING AND SETUP FIELDS
+  // Every spine register triplicates the timing fields. The setup fields are
+  // driven every clock from the triplicated register file, so they stay single.
+  typedef struct packed {
+    logic               bx_strobe;
+    logic [STAMP_W-1:0] bx_stamp;
+    logic               expire_valid;
+    logic [STAMP_W-1:0] expire_stamp;
+    logic               trig_valid;
+    logic [STAMP_W-1:0] trig_stamp;
+    logic [TAG_W-1:0]   trig_tag;
+    logic               flush;
+  } timing_t;
+
+  typedef struct packed {
+    logic [TOT_W-1:0] tot_limit;
+    logic             tw_enable;
+    logic [TOT_W-1:0] tw_threshold;
+    pixcfg_req_t      pixcfg;
+  } setup_t;
+
+  function automatic void split(input bcast_t bcast, output timing_t timing, output setup_t setup);
+    timing.bx_strobe = bcast.bx_strobe;
+    timing.bx_stamp = bcast.bx_stamp;
+    timing.expire_valid = bcast.expire_valid;
+    timing.expire_stamp = bcast.expire_stamp;
+    timing.trig_valid = bcast.trig_valid;
+    timing.trig_stamp = bcast.trig_stamp;
+    timing.trig_tag = bcast.trig_tag;
+    timing.flush = bcast.flush;
+    setup.tot_limit = bcast.tot_limit;
+    setup.tw_enable = bcast.tw_enable;
+    setup.tw_threshold = bcast.tw_threshold;
+    setup.pixcfg = bcast.pixcfg;
+  endfunction
+
+  function automatic bcast_t bcast_of(timing_t timing, setup_t setup);
+    bcast_t bcast;
+    bcast.bx_strobe = timing.bx_strobe;
+    bcast.bx_stamp = timing.bx_stamp;
+    bcast.expire_valid = timing.expire_valid;
+    bcast.expire_stamp = timing.expire_stamp;
+    bcast.trig_valid = timing.trig_valid;
+    bcast.trig_stamp = timing.trig_stamp;
+    bcast.trig_tag = timing.trig_tag;
+    bcast.flush = timing.flush;
+    bcast.tot_limit = setup.tot_limit;
+    bcast.tw_enable = setup.tw_enable;
+    bcast.tw_threshold = setup.tw_threshold;
+    bcast.pixcfg = setup.pixcfg;
+    return bcast;
+  endfunction
+
   // EDGE STATIONS
   // Side 0 runs left from the centre and side 1 right. Station h serves the
   // columns h*SPAN to h*SPAN+SPAN-1 away from the centre on its side.
   bcast_t [1:0][COL_HOPS-1:0] edge_q;
+  logic   [1:0][COL_HOPS-1:0] edge_seu;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     localparam int unsigned SIDE_COLS = (side == 0) ? LEFT_COLS : RIGHT_COLS;
@@ -43,20 +98,43 @@ module omr_broadcast
           assign edge_d = edge_q[side][hop-1];
         end
 
+        timing_t timing_d;
+        timing_t timing_q;
+        setup_t  setup_d;
+        setup_t  setup_q;
+
+        always_comb split(edge_d, timing_d, setup_d);
+
+        omr_tmr_reg #(
+            .WIDTH($bits(timing_t))
+        ) u_timing (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .en_i       (1'b1),
+            .d_i        (timing_d),
+            .q_o        (timing_q),
+            .corrected_o(edge_seu[side][hop])
+        );
+
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            edge_q[side][hop] <= '0;
+            setup_q <= '0;
           end else begin
-            edge_q[side][hop] <= edge_d;
+            setup_q <= setup_d;
           end
         end
+
+        assign edge_q[side][hop] = bcast_of(timing_q, setup_q);
       end else begin : g_none
-        assign edge_q[side][hop] = '0;
+        assign edge_q[side][hop]   = '0;
+        assign edge_seu[side][hop] = 1'b0;
       end
     end
   end
 
   // COLUMN FEET
+  logic [CORE_COLS-1:0] column_seu;
+
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_column
     localparam int unsigned SIDE = (column < LEFT_COLS) ? 0 : 1;
     localparam int unsigned DISTANCE = (SIDE == 0) ? LEFT_COLS - 1 - column : column - LEFT_COLS;
@@ -80,25 +158,83 @@ module omr_broadcast
       view.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] = '0;
     end
 
+    logic pad_seu;
+    logic station_seu;
+
     if (PAD == 0) begin : g_direct
       assign foot_o[column] = view;
+      assign pad_seu = 1'b0;
     end else begin : g_pad
-      bcast_t [PAD-1:0] pad_q;
+      bcast_t [  PAD:0] pad;  // pad[0] is the view, pad[PAD] the foot
+      logic   [PAD-1:0] stage_seu;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          pad_q <= '0;
-        end else begin
-          pad_q[0] <= view;
-          for (int stage = 1; stage < PAD; stage++) begin
-            pad_q[stage] <= pad_q[stage-1];
+      assign pad[0] = view;
+
+      for (genvar stage = 0; stage < PAD; stage++) begin : g_stage
+        timing_t timing_d;
+        timing_t timing_q;
+        setup_t  setup_d;
+        setup_t  setup_q;
+
+        always_comb split(pad[stage], timing_d, setup_d);
+
+        omr_tmr_reg #(
+            .WIDTH($bits(timing_t))
+        ) u_timing (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .en_i       (1'b1),
+            .d_i        (timing_d),
+            .q_o        (timing_q),
+            .corrected_o(stage_seu[stage])
+        );
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            setup_q <= '0;
+          end else begin
+            setup_q <= setup_d;
           end
         end
+
+        assign pad[stage+1] = bcast_of(timing_q, setup_q);
       end
 
-      assign foot_o[column] = pad_q[PAD-1];
+      assign foot_o[column] = pad[PAD];
+      assign pad_seu = |stage_seu;
+    end
+
+    // A station reports with the first column it serves.
+    if (DISTANCE == GROUP * SPAN) begin : g_station_seu
+      assign station_seu = edge_seu[SIDE][GROUP];
+    end else begin : g_no_station
+      assign station_seu = 1'b0;
+    end
+
+    assign column_seu[column] = pad_seu || station_seu;
+  end
+
+  // CORRECTIONS ALONG THE EDGE
+  logic [CORE_COLS-1:0] column_seu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_seu_q <= '0;
+    end else begin
+      column_seu_q <= column_seu;
     end
   end
+
+  omr_edge_or #(
+      .WIDTH    (1),
+      .CORE_COLS(CORE_COLS),
+      .SPAN     (SPAN)
+  ) u_seu_edge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .column_i(column_seu_q),
+      .edge_o  (seu_o)
+  );
 
   // STROBE AT THE REGIONS
   logic [BCAST_LATENCY-1:0] strobe_q;
@@ -123,5 +259,6 @@ module omr_broadcast
   end
 
   `OMR_ASSERT_KNOWN(a_strobe_known, strobe_o, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_seu_known, seu_o, clk_i, rst_ni)
 
 endmodule

@@ -44,7 +44,7 @@ module omr_column_head
   trigger_t             trigger_q;
   logic                 trig_valid_q;
   logic     [TAG_W-1:0] trig_tag_q;
-  logic     [      2:0] corrected;
+  logic     [      3:0] corrected;
 
   omr_tmr_reg #(
       .WIDTH($bits(trigger_t))
@@ -61,17 +61,18 @@ module omr_column_head
   assign trig_valid_q = trigger_q.valid;
   assign trig_tag_q   = trigger_q.tag;
 
-  // The flush bit is not triplicated. An upset of it empties the column, and
-  // the events it hits time out and are flushed again.
   logic flush_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q <= 1'b0;
-    end else begin
-      flush_q <= flush_i;
-    end
-  end
+  omr_tmr_reg #(
+      .WIDTH(1)
+  ) u_flush (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .en_i       (1'b1),
+      .d_i        (flush_i),
+      .q_o        (flush_q),
+      .corrected_o(corrected[3])
+  );
 
   // QUEUE POINTERS
   // A tag is written at once and matures after TOKEN_DELAY clocks, when the

@@ -22,7 +22,7 @@ module omr_matrix
     input logic [CORE_COLS-1:0] col_ready_i,
     output logic [CORE_COLS-1:0][LOSS_W-1:0] col_lost_o,
     output pixcfg_rsp_t pixcfg_rsp_o,
-    output logic seu_o  // token state corrected
+    output logic seu_o  // triplicated state corrected
 );
 
   // Smallest register spacing, in cores, at which the edge and column hops
@@ -63,6 +63,7 @@ module omr_matrix
   // EDGE SPINE
   bcast_t [CORE_COLS-1:0] foot;
   logic                   strobe;
+  logic                   spine_seu;
 
   omr_broadcast #(
       .CORE_COLS(CORE_COLS),
@@ -73,7 +74,8 @@ module omr_matrix
       .rst_ni  (rst_n),
       .bcast_i (bcast_i),
       .foot_o  (foot),
-      .strobe_o(strobe)
+      .strobe_o(strobe),
+      .seu_o   (spine_seu)
   );
 
   // COLUMNS
@@ -128,6 +130,8 @@ module omr_matrix
   );
 
   // CONFIGURATION RETURN ALONG THE EDGE
+  // The spine reports its corrections through its own edge OR, which meets
+  // the column returns in the last register.
   return_t edge_return;
   return_t return_q;
 
@@ -146,7 +150,7 @@ module omr_matrix
     if (!rst_n) begin
       return_q <= '0;
     end else begin
-      return_q <= edge_return;
+      return_q <= '{rsp: edge_return.rsp, seu: edge_return.seu || spine_seu};
     end
   end
 

@@ -1,0 +1,9 @@
+${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
+${OMR_ROOT}/rtl/matrix/omr_core_config.sv
+${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
+${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
+${OMR_ROOT}/rtl/matrix/omr_core.sv
+${OMR_ROOT}/rtl/matrix/omr_column_head.sv
+${OMR_ROOT}/rtl/matrix/omr_edge_or.sv
+${OMR_ROOT}/rtl/matrix/omr_broadcast.sv
+${OMR_ROOT}/dv/tests/bcast_upset/tb_bcast_upset.sv
