@@ -35,14 +35,6 @@ Features not yet built
   flops advance two stages on one edge, so ``gate_top`` uses flop models written
   from the Liberty functions. Icarus peaks at 4.9 GB while it reads the
   56-column periphery netlist.
-- The full ``gate_upset`` run (every group of the 56-column periphery) was made
-  on netlists synthesized before the readout flush was built. On the present
-  RTL it ran on a two-column periphery only.
-- The gate-level bench ``gate_reset`` (``make gate``, not in CI) fails on the periphery netlist
-  of the present RTL. It reports an unknown output on all 400 clocks after
-  reset, although the outputs it prints (lanes, broadcast, calibration, ADC and
-  column ready) read as known. It passed on the netlist from before the readout
-  flush. The cause was not found before the end of this landing.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

@@ -228,10 +228,9 @@ keeps every part busy, in RTL as well.
 Results
 ~~~~~~~
 
-The figures below are from netlists synthesized before the readout flush was
-built. On the netlist of the present RTL, ``gate_reset`` fails (listed as a
-known issue), ``gate_upset`` passed on a two-column periphery with 97 groups,
-and ``gate_top`` passed (``main`` with 50,898 checks, ``regs`` with 122,446).
+The figures below are from the netlists of the RTL with the readout flush,
+before the broadcast timing fields were triplicated in the matrix. That change
+does not touch the periphery netlist.
 
 .. list-table::
    :header-rows: 1
@@ -245,15 +244,22 @@ and ``gate_top`` passed (``main`` with 50,898 checks, ``regs`` with 122,446).
      - 6 minutes
      - 4.9 GB, while Icarus reads the periphery
    * - ``gate_upset``
-     - passed, all 1,227 groups flipped during 29 triggers and 1,909 column
+     - passed, all 1,237 groups flipped during 29 triggers and 1,909 column
        words, 2,018 clocks equal to the golden run, ``SEU_REGS`` 31 and
-       ``SEU_LOGIC`` 151
-     - 40 minutes for both runs
-     - 4.9 GB, while Icarus reads the periphery
+       ``SEU_LOGIC`` 152
+     - 44 minutes for both runs, on a loaded machine
+     - not measured (4.9 GB on the earlier netlist)
    * - ``gate_top``
-     - passed, ``main`` with 30 events and 47 hits checked, ``regs``
-     - 20 minutes with synthesis and builds, then 1 minute
+     - passed, ``main`` with 50,898 checks and ``regs`` with 122,446
+     - 16 minutes with synthesis and builds, then 1 minute
      - 1.8 GB
+
+``gate_reset`` tests each output with the XOR of its bits, which is unknown
+when any bit is. Icarus 13.0 can report ``$isunknown`` of a concatenation whose
+width is not a multiple of 32 as unknown when every bit is known, because it
+reads stale bits past the top of the last word. The bench once tested the
+concatenation of all outputs and failed that way on a netlist whose outputs
+were all known.
 
 A run that flipped two copies of each group instead of one, made by hand on
 the two-column periphery, failed with outputs that differed from the golden

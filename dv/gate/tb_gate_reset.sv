@@ -52,14 +52,35 @@ module tb_gate_reset;
   // CHECKS
   int unsigned errors = 0;
 
+  // Icarus hands $isunknown the stale top bits of the last 32-bit word of an
+  // expression, so a concatenation that is not a whole number of words can
+  // read as unknown. Each output is reduced with XOR instead, which gives X
+  // when any bit is X or Z.
+  function automatic string unknown_name(input logic parity, input string name);
+    string flagged;
+    flagged = "";
+    if (parity === 1'bx) flagged = {" ", name};
+    return flagged;
+  endfunction
+
   task automatic check_known(input int unsigned cycle);
-    if ($isunknown(
-            {bx_clk, lane_word, cal_inject, cal_fine_delay, adc_select, adc_start, bcast, col_ready}
-        )) begin
+    string unknown_outputs;
+    unknown_outputs = {
+      unknown_name(^bx_clk, "bx_clk"),
+      unknown_name(^lane_word, "lane_word"),
+      unknown_name(^cal_inject, "cal_inject"),
+      unknown_name(^cal_fine_delay, "cal_fine_delay"),
+      unknown_name(^adc_select, "adc_select"),
+      unknown_name(^adc_start, "adc_start"),
+      unknown_name(^bcast, "bcast"),
+      unknown_name(^col_ready, "col_ready")
+    };
+    if (unknown_outputs != "") begin
       errors++;
       if (errors <= 10) begin
-        $display("cycle %0d: unknown output bx_clk=%b cal=%b/%b adc=%b/%b col_ready=%b", cycle,
-                 bx_clk, cal_inject, cal_fine_delay, adc_select, adc_start, col_ready);
+        $display("cycle %0d: unknown%s", cycle, unknown_outputs);
+        $display("  bx_clk=%b cal=%b/%b adc=%b/%b col_ready=%b", bx_clk, cal_inject,
+                 cal_fine_delay, adc_select, adc_start, col_ready);
         $display("  lane_word=%h bcast=%h", lane_word, bcast);
       end
     end
