@@ -54,6 +54,7 @@ flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
 make lint      # slang at full size and 64 x 64, Verilator -Wall by level
 make elab      # Yosys elaboration checks, hierarchy level by level
 make test      # unit and top-level tests, with coverage collected
+make test-top  # the top-level tests at 192 x 224 (not in CI)
 make coverage  # line, branch and cover-point coverage of the last make test
 make formal    # SymbiYosys proofs
 make mutants   # the drawn one-line faults against their tests
@@ -62,9 +63,11 @@ make gate      # gate-level reset, upset and top-level benches on the netlists (
 make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 ```
 
-CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test`,
-`make coverage`, `make formal` and `make mutants`. `make perf` installs SciPy
-from PyPI for the loss model. `make pnr` does not exist yet.
+CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
+lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
+lane beside it. Every target runs even after another has failed, and the run
+fails if any of them did. `make perf` installs SciPy from PyPI for the loss
+model. `make pnr` does not exist yet.
 
 The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
 would otherwise schedule every core instance on its own, and its hierarchical
