@@ -26,9 +26,11 @@ args=""
 vflags=""
 [ -f "$dir/vflags" ] && vflags=$(cat "$dir/vflags")
 
-# The C++ is compiled at -O1 instead of Verilator's -Os. A 56-column merge tree
-# then builds in a quarter of the time, and the chip simulates a fifth faster.
-common_flags="--timing --assert -O2 -CFLAGS -O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
+# The C++ of the clocked code is compiled at -O1 instead of Verilator's -Os. A
+# 56-column merge tree then builds in a quarter of the time, and the chip
+# simulates a fifth faster. The start-up code stays at -O0, because its large
+# functions take minutes each at -O1.
+common_flags="--timing --assert -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
 # The core library is built without coverage, because counts read back from
 # a Verilator library come out as garbage. Its files are covered by the tests
