@@ -229,9 +229,12 @@ is not yet built, or that fails, also stands in the known-issues list.
        broadcast register tags the wrong entry, which can put a hit into a
        later event or leak an entry.
      - data corruption
-     - Not fixed. Parity on the broadcast trigger fields was proposed and is
-       listed as a known issue.
-     - known issue
+     - The timing fields of the broadcast, the trigger fields and ``flush``
+       among them, are triplicated in every register from the trigger manager
+       to the regions: edge stations, column pads, column spine stations and
+       delay registers, and the broadcast registers of every core and column
+       head. One wrapper holds the field split for all of them.
+     - ``bcast_upset``, ``column_bcast_upset``
    * - D-1
      - ECR with data value 1 is the sync frame rotated by nine bits, so a
        stream of such frames can lock a searching decoder at a wrong alignment.

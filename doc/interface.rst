@@ -764,8 +764,11 @@ single upset cannot lose the flush at the readout or end the hold early.
 
 A ``watchdog_limit`` shorter than the drain time of a healthy event flushes
 healthy events. Their data is lost and counted, but the readout keeps running.
-An upset of the unprotected ``flush`` bit on the spine clears the matrix
-without a timeout. The events it empties time out and are flushed in turn.
+Every register that carries ``flush`` from the trigger manager to the column
+heads and cores is triplicated, so a single upset can neither raise nor lose a
+flush. Only two upsets in the copies of one bit within one clock can flush part
+of the matrix without a timeout. The events such a flush empties then time out
+and are flushed in turn.
 
 Blocks and event format
 -----------------------
@@ -1162,7 +1165,7 @@ voted and scrubbed every clock. So is every flop that carries a token or its tag
 from the column head to the event builder, and so are the timing fields of the
 broadcast (``bx_strobe``, ``bx_stamp``, ``expire_valid``, ``expire_stamp``,
 ``trig_valid``, ``trig_stamp``, ``trig_tag`` and ``flush``) along the matrix
-edge and in every core.
+edge, up every column spine and in every core.
 
 .. list-table:: Triplicated state
    :header-rows: 1
@@ -1171,6 +1174,8 @@ edge and in every core.
      - Triplicated state
    * - edge spine
      - timing fields of every edge station and column pad register
+   * - column spine
+     - timing fields of every spine station and delay register
    * - column head
      - broadcast tap (trigger valid and tag, ``flush``), tag queue, queue
        pointers and delay line
@@ -1201,10 +1206,7 @@ register file drives them every clock from its triplicated registers and an
 upset is gone on the next clock. It matters only when it meets a pixel
 configuration request, which it can drop or alter, or when it turns an idle
 clock into a request made from the present register values. A read-back of
-the pixel finds either case. The column spine, the registers between the foot
-of a column and its cores, is single as well. An upset there reaches some cores
-of that column for one clock, where it can tag the wrong entry or flush part of
-the column.
+the pixel finds either case.
 
 We triplicate the token path rather than protect it with a SEC-DED code. Over
 the 2,688 column stages the area difference is well under 0.1 % of the matrix,
@@ -1213,15 +1215,16 @@ token-take paths. Valid and ready remain flop outputs behind the vote. The
 wrapper marks its three copies to be kept, so synthesis cannot merge them.
 The broadcast timing fields are triplicated too, rather than given parity,
 because a parity check would find the upset only after the wrong entry had been
-tagged. They add 74 flops to every core, about 1 % of its flops.
+tagged. They add 74 flops to every core, about 1 % of its flops, and 740 to
+the ten spine registers of a full-height column.
 
 Every correction outside the register file counts in ``SEU_LOGIC``, once per
 upset. Each copy is rewritten from the vote every clock, so an upset makes the
 copies disagree for exactly one clock, whether the word moves, waits under
-back-pressure or the entry is empty. Cores and column heads report through the
-return chain of their column, and the end-of-column FIFOs and merge nodes
-and the periphery copies of ``flush`` through a registered OR tree in groups
-of eight, which is the fifth source of
+back-pressure or the entry is empty. Cores, column heads and column spine
+registers report through the return chain of their column, and the
+end-of-column FIFOs and merge nodes and the periphery copies of ``flush``
+through a registered OR tree in groups of eight, which is the fifth source of
 ``SEU_LOGIC``. The edge spine gathers its corrections in its own registered OR
 along the edge, which meets the column returns in the last register of the
 matrix. Corrections that meet in one OR on the same clock count once.

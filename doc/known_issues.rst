@@ -46,20 +46,12 @@ Features not yet built
 Design weaknesses
 -----------------
 
-- The trigger fields of the broadcast spine and of each core's broadcast
-  register are not protected. An upset there can tag the wrong entry, which can
-  put a hit into a later event or leave an entry that never expires. Parity on
-  these fields was proposed in the token-path review and is not built.
 - One early run of ``top_watchdog``, made while the recovery was being built,
   reported a flush that left words in two columns and a later event holding
   hits of the flushed crossing. The same seeds and three more passed on clean
   builds of the landed design, and the log of that run was not kept, so the
   cause (most likely a build from sources in the middle of an edit) is not
   proven.
-- The ``flush`` bit of the spine is not protected. An upset of it in its one
-  clock can flush a part of the matrix only, and the events that lose words
-  then end on their watchdog or on a word of another tag and are flushed in
-  turn, as the specification states.
 - The trigger manager drops a triggered crossing, with no L1ID, only when the
   event-order FIFO is full and its open run holds 65535 events. The L1ID reset
   of an ECR is deferred while the FIFO is full.

@@ -25,59 +25,6 @@ module omr_broadcast
   `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
   `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < BCAST_LATENCY)
 
-  // TIMING AND SETUP FIELDS
-  // Every spine register triplicates the timing fields. The setup fields are
-  // driven every clock from the triplicated register file, so they stay single.
-  typedef struct packed {
-    logic               bx_strobe;
-    logic [STAMP_W-1:0] bx_stamp;
-    logic               expire_valid;
-    logic [STAMP_W-1:0] expire_stamp;
-    logic               trig_valid;
-    logic [STAMP_W-1:0] trig_stamp;
-    logic [TAG_W-1:0]   trig_tag;
-    logic               flush;
-  } timing_t;
-
-  typedef struct packed {
-    logic [TOT_W-1:0] tot_limit;
-    logic             tw_enable;
-    logic [TOT_W-1:0] tw_threshold;
-    pixcfg_req_t      pixcfg;
-  } setup_t;
-
-  function automatic void split(input bcast_t bcast, output timing_t timing, output setup_t setup);
-    timing.bx_strobe = bcast.bx_strobe;
-    timing.bx_stamp = bcast.bx_stamp;
-    timing.expire_valid = bcast.expire_valid;
-    timing.expire_stamp = bcast.expire_stamp;
-    timing.trig_valid = bcast.trig_valid;
-    timing.trig_stamp = bcast.trig_stamp;
-    timing.trig_tag = bcast.trig_tag;
-    timing.flush = bcast.flush;
-    setup.tot_limit = bcast.tot_limit;
-    setup.tw_enable = bcast.tw_enable;
-    setup.tw_threshold = bcast.tw_threshold;
-    setup.pixcfg = bcast.pixcfg;
-  endfunction
-
-  function automatic bcast_t bcast_of(timing_t timing, setup_t setup);
-    bcast_t bcast;
-    bcast.bx_strobe = timing.bx_strobe;
-    bcast.bx_stamp = timing.bx_stamp;
-    bcast.expire_valid = timing.expire_valid;
-    bcast.expire_stamp = timing.expire_stamp;
-    bcast.trig_valid = timing.trig_valid;
-    bcast.trig_stamp = timing.trig_stamp;
-    bcast.trig_tag = timing.trig_tag;
-    bcast.flush = timing.flush;
-    bcast.tot_limit = setup.tot_limit;
-    bcast.tw_enable = setup.tw_enable;
-    bcast.tw_threshold = setup.tw_threshold;
-    bcast.pixcfg = setup.pixcfg;
-    return bcast;
-  endfunction
-
   // EDGE STATIONS
   // Side 0 runs left from the centre and side 1 right. Station h serves the
   // columns h*SPAN to h*SPAN+SPAN-1 away from the centre on its side.
@@ -98,33 +45,13 @@ module omr_broadcast
           assign edge_d = edge_q[side][hop-1];
         end
 
-        timing_t timing_d;
-        timing_t timing_q;
-        setup_t  setup_d;
-        setup_t  setup_q;
-
-        always_comb split(edge_d, timing_d, setup_d);
-
-        omr_tmr_reg #(
-            .WIDTH($bits(timing_t))
-        ) u_timing (
+        omr_bcast_reg u_station (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
-            .en_i       (1'b1),
-            .d_i        (timing_d),
-            .q_o        (timing_q),
+            .d_i        (edge_d),
+            .q_o        (edge_q[side][hop]),
             .corrected_o(edge_seu[side][hop])
         );
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            setup_q <= '0;
-          end else begin
-            setup_q <= setup_d;
-          end
-        end
-
-        assign edge_q[side][hop] = bcast_of(timing_q, setup_q);
       end else begin : g_none
         assign edge_q[side][hop]   = '0;
         assign edge_seu[side][hop] = 1'b0;
@@ -171,33 +98,13 @@ module omr_broadcast
       assign pad[0] = view;
 
       for (genvar stage = 0; stage < PAD; stage++) begin : g_stage
-        timing_t timing_d;
-        timing_t timing_q;
-        setup_t  setup_d;
-        setup_t  setup_q;
-
-        always_comb split(pad[stage], timing_d, setup_d);
-
-        omr_tmr_reg #(
-            .WIDTH($bits(timing_t))
-        ) u_timing (
+        omr_bcast_reg u_pad (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
-            .en_i       (1'b1),
-            .d_i        (timing_d),
-            .q_o        (timing_q),
+            .d_i        (pad[stage]),
+            .q_o        (pad[stage+1]),
             .corrected_o(stage_seu[stage])
         );
-
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            setup_q <= '0;
-          end else begin
-            setup_q <= setup_d;
-          end
-        end
-
-        assign pad[stage+1] = bcast_of(timing_q, setup_q);
       end
 
       assign foot_o[column] = pad[PAD];

@@ -43,42 +43,57 @@ module omr_column
   );
 
   // SPINE
+  // Stations and delay registers report into the return register of their own segment.
   bcast_t [ROW_HOPS-1:0] station_q;
   bcast_t [ROW_HOPS-1:0] tap;
+  logic   [ROW_HOPS-1:0] spine_seu;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      station_q <= '0;
-    end else begin
-      station_q[0] <= bcast_i;
-      for (int segment = 1; segment < ROW_HOPS; segment++) begin
-        station_q[segment] <= station_q[segment-1];
-      end
-    end
-  end
-
-  // Segments nearer the periphery wait for the topmost one.
   for (genvar segment = 0; segment < ROW_HOPS; segment++) begin : g_segment
     localparam int unsigned DELAY = ROW_HOPS - 1 - segment;
 
+    bcast_t station_d;
+    logic   station_seu;
+    logic   delay_seu;
+
+    if (segment == 0) begin : g_foot
+      assign station_d = bcast_i;
+    end else begin : g_above
+      assign station_d = station_q[segment-1];
+    end
+
+    omr_bcast_reg u_station (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .d_i        (station_d),
+        .q_o        (station_q[segment]),
+        .corrected_o(station_seu)
+    );
+
+    // Segments nearer the periphery wait for the topmost one.
     if (DELAY == 0) begin : g_direct
       assign tap[segment] = station_q[segment];
+      assign delay_seu = 1'b0;
     end else begin : g_equalize
-      bcast_t [DELAY-1:0] delay_q;
+      bcast_t [  DELAY:0] delay;  // delay[0] is the station, delay[DELAY] the tap
+      logic   [DELAY-1:0] stage_seu;
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          delay_q <= '0;
-        end else begin
-          delay_q[0] <= station_q[segment];
-          for (int stage = 1; stage < DELAY; stage++) begin
-            delay_q[stage] <= delay_q[stage-1];
-          end
-        end
+      assign delay[0] = station_q[segment];
+
+      for (genvar stage = 0; stage < DELAY; stage++) begin : g_stage
+        omr_bcast_reg u_delay (
+            .clk_i      (clk_i),
+            .rst_ni     (rst_ni),
+            .d_i        (delay[stage]),
+            .q_o        (delay[stage+1]),
+            .corrected_o(stage_seu[stage])
+        );
       end
 
-      assign tap[segment] = delay_q[DELAY-1];
+      assign tap[segment] = delay[DELAY];
+      assign delay_seu = |stage_seu;
     end
+
+    assign spine_seu[segment] = station_seu || delay_seu;
   end
 
   // COLUMN HEAD
@@ -193,6 +208,7 @@ module omr_column
         hit_or_d = hit_or_d | member_hit_or[segment][member];
         return_d = return_d | member_return[segment][member];
       end
+      return_d.seu = return_d.seu || spine_seu[segment];
     end
 
     always_ff @(posedge clk_i or negedge rst_n) begin

@@ -41,87 +41,16 @@ module omr_core
   );
 
   // BROADCAST REGISTER
-  // The timing fields are triplicated as in the spine, and the setup fields,
-  // refreshed every clock from the register file, stay single.
-  typedef struct packed {
-    logic               bx_strobe;
-    logic [STAMP_W-1:0] bx_stamp;
-    logic               expire_valid;
-    logic [STAMP_W-1:0] expire_stamp;
-    logic               trig_valid;
-    logic [STAMP_W-1:0] trig_stamp;
-    logic [TAG_W-1:0]   trig_tag;
-    logic               flush;
-  } timing_t;
+  bcast_t bcast_q;
+  logic   bcast_seu;
 
-  typedef struct packed {
-    logic [TOT_W-1:0] tot_limit;
-    logic             tw_enable;
-    logic [TOT_W-1:0] tw_threshold;
-    pixcfg_req_t      pixcfg;
-  } setup_t;
-
-  function automatic void split(input bcast_t bcast, output timing_t timing, output setup_t setup);
-    timing.bx_strobe = bcast.bx_strobe;
-    timing.bx_stamp = bcast.bx_stamp;
-    timing.expire_valid = bcast.expire_valid;
-    timing.expire_stamp = bcast.expire_stamp;
-    timing.trig_valid = bcast.trig_valid;
-    timing.trig_stamp = bcast.trig_stamp;
-    timing.trig_tag = bcast.trig_tag;
-    timing.flush = bcast.flush;
-    setup.tot_limit = bcast.tot_limit;
-    setup.tw_enable = bcast.tw_enable;
-    setup.tw_threshold = bcast.tw_threshold;
-    setup.pixcfg = bcast.pixcfg;
-  endfunction
-
-  function automatic bcast_t bcast_of(timing_t timing, setup_t setup);
-    bcast_t bcast;
-    bcast.bx_strobe = timing.bx_strobe;
-    bcast.bx_stamp = timing.bx_stamp;
-    bcast.expire_valid = timing.expire_valid;
-    bcast.expire_stamp = timing.expire_stamp;
-    bcast.trig_valid = timing.trig_valid;
-    bcast.trig_stamp = timing.trig_stamp;
-    bcast.trig_tag = timing.trig_tag;
-    bcast.flush = timing.flush;
-    bcast.tot_limit = setup.tot_limit;
-    bcast.tw_enable = setup.tw_enable;
-    bcast.tw_threshold = setup.tw_threshold;
-    bcast.pixcfg = setup.pixcfg;
-    return bcast;
-  endfunction
-
-  timing_t timing_d;
-  timing_t timing_q;
-  setup_t  setup_d;
-  setup_t  setup_q;
-  bcast_t  bcast_q;
-  logic    bcast_seu;
-
-  always_comb split(bcast_i, timing_d, setup_d);
-
-  omr_tmr_reg #(
-      .WIDTH($bits(timing_t))
-  ) u_bcast_timing (
+  omr_bcast_reg u_bcast (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
-      .en_i       (1'b1),
-      .d_i        (timing_d),
-      .q_o        (timing_q),
+      .d_i        (bcast_i),
+      .q_o        (bcast_q),
       .corrected_o(bcast_seu)
   );
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_q <= '0;
-    end else begin
-      setup_q <= setup_d;
-    end
-  end
-
-  assign bcast_q = bcast_of(timing_q, setup_q);
 
   // PIXEL CONFIGURATION
   pixel_cfg_t [CORE_SIZE-1:0][CORE_SIZE-1:0] cfg;

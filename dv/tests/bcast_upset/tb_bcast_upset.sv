@@ -174,8 +174,9 @@ module tb_bcast_upset;
   for (genvar side = 0; side < 2; side++) begin : g_station_hook
     localparam int unsigned SIDE_COLS = (side == 0) ? LEFT_COLS : RIGHT_COLS;
     for (genvar hop = 0; hop < (SIDE_COLS + SPAN - 1) / SPAN; hop++) begin : g_hop
-      `FLIP_HOOK(side * COL_HOPS + hop, u_spine.g_side[side].g_hop[hop].g_station.u_timing, hop,
-                 $sformatf("station %0d of side %0d", hop, side))
+      `FLIP_HOOK(side * COL_HOPS + hop,
+                 u_spine.g_side[side].g_hop[hop].g_station.u_station.u_timing, hop, $sformatf(
+                 "station %0d of side %0d", hop, side))
     end
   end
 
@@ -183,12 +184,12 @@ module tb_bcast_upset;
     localparam int unsigned PAD = LATENCY - group_of(column) - 1;
     for (genvar stage = 0; stage < PAD; stage++) begin : g_stage
       `FLIP_HOOK(PAD_BASE + column * LATENCY + stage,
-                 u_spine.g_column[column].g_pad.g_stage[stage].u_timing, group_of(column),
+                 u_spine.g_column[column].g_pad.g_stage[stage].u_pad.u_timing, group_of(column),
                  $sformatf("pad %0d of column %0d", stage, column))
     end
   end
 
-  `FLIP_HOOK(CORE_SITE, u_core.u_bcast_timing, 0, "core broadcast register")
+  `FLIP_HOOK(CORE_SITE, u_core.u_bcast.u_timing, 0, "core broadcast register")
   `FLIP_HOOK(HEAD_SITE, u_head.u_flush, 0, "column head flush")
 
   `undef FLIP_HOOK

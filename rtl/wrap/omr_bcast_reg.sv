@@ -1,0 +1,97 @@
+// Broadcast register with triplicated timing fields and single setup fields.
+`include "omr_assert.svh"
+
+module omr_bcast_reg
+  import omr_pkg::*;
+(
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  bcast_t d_i,
+    output bcast_t q_o,
+    output logic   corrected_o  // a timing copy disagreed and is rewritten
+);
+
+  // FIELD SPLIT
+  // The setup fields stay single. The register file drives them every clock,
+  // so an upset there lasts one clock and can alter one pixel configuration
+  // access at most, which a read-back of the pixel finds.
+  typedef struct packed {
+    logic               bx_strobe;
+    logic [STAMP_W-1:0] bx_stamp;
+    logic               expire_valid;
+    logic [STAMP_W-1:0] expire_stamp;
+    logic               trig_valid;
+    logic [STAMP_W-1:0] trig_stamp;
+    logic [TAG_W-1:0]   trig_tag;
+    logic               flush;
+  } timing_t;
+
+  typedef struct packed {
+    logic [TOT_W-1:0] tot_limit;
+    logic             tw_enable;
+    logic [TOT_W-1:0] tw_threshold;
+    pixcfg_req_t      pixcfg;
+  } setup_t;
+
+  timing_t timing_d;
+  timing_t timing_q;
+  setup_t  setup_d;
+  setup_t  setup_q;
+
+  always_comb begin
+    timing_d.bx_strobe    = d_i.bx_strobe;
+    timing_d.bx_stamp     = d_i.bx_stamp;
+    timing_d.expire_valid = d_i.expire_valid;
+    timing_d.expire_stamp = d_i.expire_stamp;
+    timing_d.trig_valid   = d_i.trig_valid;
+    timing_d.trig_stamp   = d_i.trig_stamp;
+    timing_d.trig_tag     = d_i.trig_tag;
+    timing_d.flush        = d_i.flush;
+    setup_d.tot_limit     = d_i.tot_limit;
+    setup_d.tw_enable     = d_i.tw_enable;
+    setup_d.tw_threshold  = d_i.tw_threshold;
+    setup_d.pixcfg        = d_i.pixcfg;
+  end
+
+  // TIMING FIELDS
+  omr_tmr_reg #(
+      .WIDTH($bits(timing_t))
+  ) u_timing (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (timing_d),
+      .q_o        (timing_q),
+      .corrected_o(corrected_o)
+  );
+
+  // SETUP FIELDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_q <= '0;
+    end else begin
+      setup_q <= setup_d;
+    end
+  end
+
+  always_comb begin
+    q_o.bx_strobe    = timing_q.bx_strobe;
+    q_o.bx_stamp     = timing_q.bx_stamp;
+    q_o.expire_valid = timing_q.expire_valid;
+    q_o.expire_stamp = timing_q.expire_stamp;
+    q_o.trig_valid   = timing_q.trig_valid;
+    q_o.trig_stamp   = timing_q.trig_stamp;
+    q_o.trig_tag     = timing_q.trig_tag;
+    q_o.flush        = timing_q.flush;
+    q_o.tot_limit    = setup_q.tot_limit;
+    q_o.tw_enable    = setup_q.tw_enable;
+    q_o.tw_threshold = setup_q.tw_threshold;
+    q_o.pixcfg       = setup_q.pixcfg;
+  end
+
+  // ASSERTIONS
+  // A field added to bcast_t must be placed in one of the two halves.
+  `OMR_ASSERT_INIT(a_fields_covered, $bits(timing_t) + $bits(setup_t) == $bits(bcast_t))
+  `OMR_ASSERT_KNOWN(a_corrected_known, corrected_o, clk_i, rst_ni)
+
+endmodule
