@@ -39,9 +39,10 @@ Features not yet built
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
   its progress bound is proved for two stages only.
-- The merge-node proofs hold the flush low, so the flush of the end-of-column
-  FIFOs and merge nodes is checked in simulation only (``merge_tree``,
-  ``token_upset``, ``top_token_loss``, ``top_watchdog``).
+- The flush proofs are unbounded for one merge node and for one end-of-column
+  FIFO. Through three and four columns they are bounded like the order proofs,
+  and two FIFOs into a node are proved to 10 clocks only, too few to fill a
+  FIFO.
 
 Design weaknesses
 -----------------

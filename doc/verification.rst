@@ -137,6 +137,72 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys task under ``formal/``, and a task passes
+only on a SymbiYosys PASS. A failed, undecided or timed-out task fails the run.
+Each harness checks the design against a small model of what it must carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - Design
+     - Checks
+     - Method
+   * - ``drain2`` to ``drain4``, ``flush2``, ``flush3``
+     - two to four column stages with modelled token holders
+     - tokens leave in the head's order, each once, a watched record leaves
+       unchanged and ahead of its token, and nothing survives a flush
+     - k-induction, depth 2
+   * - ``fair2``
+     - two column stages
+     - with no back-pressure a record leaves within 9 clocks
+     - k-induction, depth 16
+   * - ``head3``, ``head4``, ``head8``, ``flushhead4``
+     - column head with 3, 4 and 8 tags
+     - a watched broadcast leaves as its end token, in order, no earlier than
+       the token delay, and a flush drops every broadcast before it
+     - k-induction, depth 3
+   * - ``pool8``, ``pool12``, ``pool64``
+     - tag pool
+     - the offered tag is free, and no tag is handed out twice before it is
+       released
+     - PDR, unbounded
+   * - ``trigger8``
+     - trigger manager with 8 tags
+     - every broadcast tag was free when taken, also through a recovery
+     - PDR, unbounded
+   * - ``node``, ``node_flush``
+     - one merge node
+     - records and tokens leave in order, none lost, repeated or invented, and
+       valid holds its data until ready
+     - PDR, unbounded
+   * - ``tree3``, ``tree4``, ``tree3_flush``, ``tree4_flush``
+     - merge trees of three and four columns
+     - as for one node
+     - bounded, 9 and 8 clocks
+   * - ``buffer1_flush``
+     - one end-of-column FIFO
+     - as for one node, across a flush
+     - k-induction, depth 3
+   * - ``buffers2_flush``
+     - two FIFOs into a node
+     - as for one node, across a flush
+     - bounded, 10 clocks
+   * - ``node_cover`` and four more
+     - the flush configurations above
+     - a flush meets stored words and a full FIFO or node, and new words
+       leave after it
+     - cover
+
+In the flush tasks of the merge node the flush is a free input that reaches
+every FIFO and node on the same clock, as the periphery's flush copies do. No
+FIFO or node may hold a word on the next clock, and every word that leaves must
+have been entered after the last flush. Words carry a flush count in their top
+tag bits, so a word stored before a flush fails the check if it ever leaves.
+
 Gate level
 ----------
 
