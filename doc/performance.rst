@@ -350,17 +350,17 @@ and the record coder and the bit packer in the formatter.
      - Flops
      - Area (um^2)
    * - core (``omr_core``)
-     - 84,025
-     - 7,787
-     - 10,508
+     - 83,159
+     - 7,861
+     - 10,387
    * - column without its cores (column head and spine)
-     - 5,041
-     - 1,388
-     - 843
+     - 8,618
+     - 2,352
+     - 1,473
    * - broadcast spine
-     - 9,741
-     - 539
-     - 868
+     - 36,697
+     - 9,145
+     - 6,084
    * - hit-OR chain
      - 130
      - 28
@@ -426,11 +426,20 @@ and the record coder and the bit packer in the formatter.
      - 22
      - 12
 
-The core takes 10,508 um^2 of cells against its 400 x 400 um footprint
-(160,000 um^2), which is 6.6 %. The full-chip digital area is 28.35 mm^2:
-28.24 mm^2 for the 2,688 cores, 0.062 mm^2 for the periphery and 0.048 mm^2
+The core takes 10,387 um^2 of cells against its 400 x 400 um footprint
+(160,000 um^2), which is 6.5 %. The full-chip digital area is 28.07 mm^2:
+27.92 mm^2 for the 2,688 cores, 0.062 mm^2 for the periphery and 0.089 mm^2
 for the matrix level (56 columns without cores, the spine and the hit-OR
 chain).
+
+The core, the column and the spine were synthesized again after their
+broadcast registers were triplicated. The periphery and hit-OR figures are
+from the run before, on the same RTL of those units. The spine grew from 539
+to 9,145 flops. Before, synthesis merged the pad registers of columns at the
+same distance, which carry the same timing fields, and the kept copies of the
+triplicated registers now stop that. A register per column foot is what the
+layout needs anyway, because one register could not drive twelve column feet
+across 4.8 mm at 320 MHz.
 
 Timing
 ~~~~~~
@@ -443,16 +452,16 @@ Timing
      - Setup, BC
      - Hold, BC
    * - core
-     - 399
-     - 463
+     - 335
+     - 436
      - 1
    * - column without its cores
      - 1,658
      - 1,723
      - 1
    * - broadcast spine
-     - 1,397
-     - 1,610
+     - 1,401
+     - 1,612
      - 1
    * - hit-OR chain
      - 1,587
@@ -518,7 +527,7 @@ Timing
 A unit's slack is that of the worst path ending in it. No path fails setup at
 WC, so no RTL was changed for timing. The worst paths of the core, the
 periphery and the loss sum start at input ports and are set by the two port
-delays. Between registers the worst slack at WC is 1,815 ps in the core and
+delays. Between registers the worst slack at WC is 1,756 ps in the core and
 2,017 ps in the periphery (in the trigger and tag manager).
 
 The one hold failure is at the write data of the block FIFO macros. The
@@ -531,8 +540,8 @@ Triplication
 ~~~~~~~~~~~~
 
 Every triplicated register kept its three copies through synthesis. The
-netlists hold 1,237 groups in the periphery, 34 in the column and four in the
-core.
+netlists hold 1,237 groups in the periphery, 78 in the spine, 45 in the
+column and five in the core.
 
 Gate level
 ~~~~~~~~~~
@@ -547,6 +556,6 @@ Layout
 
 The periphery is about 436,000 cells, 70 % of them in the end-of-column
 FIFOs, plus four register-file macros. A 64 x 64 matrix holds 64 cores, or
-about 5.4 million cells and 0.50 million flops, and the full matrix about
-226 million cells, so the core is best hardened once and placed as a macro
+about 5.3 million cells and 0.50 million flops, and the full matrix about
+224 million cells, so the core is best hardened once and placed as a macro
 rather than flattened into the matrix.

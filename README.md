@@ -112,7 +112,7 @@ misses, the 192 x 224 matrix, is reached only by `make test-top` and is listed
 in `doc/known_issues.rst`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
-(worst slack +399 ps in the core at the slow corner). A core is 84,025 cells,
-6.6 % of its 400 x 400 um footprint, and hold at the fast corner fails by
+(worst slack +335 ps in the core at the slow corner). A core is 83,159 cells,
+6.5 % of its 400 x 400 um footprint, and hold at the fast corner fails by
 19 ps into the block-FIFO macro before clock-tree synthesis. Known issues, including everything not yet built or
 measured, are listed in `doc/known_issues.rst`.
