@@ -1173,7 +1173,8 @@ edge, up every column spine and in every core.
    * - Unit
      - Triplicated state
    * - edge spine
-     - timing fields of every edge station and column pad register
+     - timing fields of every edge station and column pad register, and the
+       delay line of the strobe for the hit-OR sampling
    * - column spine
      - timing fields of every spine station and delay register
    * - column head

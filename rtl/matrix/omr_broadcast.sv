@@ -121,14 +121,41 @@ module omr_broadcast
     assign column_seu[column] = pad_seu || station_seu;
   end
 
+  // STROBE AT THE REGIONS
+  logic [BCAST_LATENCY-1:0] strobe_d;
+  logic [BCAST_LATENCY-1:0] strobe_q;
+  logic                     strobe_seu;
+
+  assign strobe_d = {strobe_q[BCAST_LATENCY-2:0], bcast_i.bx_strobe};
+
+  omr_tmr_reg #(
+      .WIDTH(BCAST_LATENCY)
+  ) u_strobe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (strobe_d),
+      .q_o        (strobe_q),
+      .corrected_o(strobe_seu)
+  );
+
+  assign strobe_o = strobe_q[BCAST_LATENCY-1];
+
   // CORRECTIONS ALONG THE EDGE
+  // The strobe chain sits at the centre and reports with the first column right of it.
+  logic [CORE_COLS-1:0] column_seu_d;
   logic [CORE_COLS-1:0] column_seu_q;
+
+  always_comb begin
+    column_seu_d            = column_seu;
+    column_seu_d[LEFT_COLS] = column_seu[LEFT_COLS] || strobe_seu;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       column_seu_q <= '0;
     end else begin
-      column_seu_q <= column_seu;
+      column_seu_q <= column_seu_d;
     end
   end
 
@@ -142,19 +169,6 @@ module omr_broadcast
       .column_i(column_seu_q),
       .edge_o  (seu_o)
   );
-
-  // STROBE AT THE REGIONS
-  logic [BCAST_LATENCY-1:0] strobe_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      strobe_q <= '0;
-    end else begin
-      strobe_q <= {strobe_q[BCAST_LATENCY-2:0], bcast_i.bx_strobe};
-    end
-  end
-
-  assign strobe_o = strobe_q[BCAST_LATENCY-1];
 
   // ASSERTIONS
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_check

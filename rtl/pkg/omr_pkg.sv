@@ -118,6 +118,25 @@ package omr_pkg;
     pixcfg_req_t          pixcfg;
   } bcast_t;
 
+  // Broadcast registers triplicate the timing fields and keep the setup fields single.
+  typedef struct packed {
+    logic                 bx_strobe;
+    logic [STAMP_W-1:0]   bx_stamp;
+    logic                 expire_valid;
+    logic [STAMP_W-1:0]   expire_stamp;
+    logic                 trig_valid;
+    logic [STAMP_W-1:0]   trig_stamp;
+    logic [TAG_W-1:0]     trig_tag;
+    logic                 flush;
+  } bcast_timing_t;
+
+  typedef struct packed {
+    logic [TOT_W-1:0]     tot_limit;
+    logic                 tw_enable;
+    logic [TOT_W-1:0]     tw_threshold;
+    pixcfg_req_t          pixcfg;
+  } bcast_setup_t;
+
   // COLUMN INTERFACE
   typedef struct packed {
     logic                          token;

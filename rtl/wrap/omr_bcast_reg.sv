@@ -12,31 +12,11 @@ module omr_bcast_reg
 );
 
   // FIELD SPLIT
-  // The setup fields stay single. The register file drives them every clock,
-  // so an upset there lasts one clock and can alter one pixel configuration
-  // access at most, which a read-back of the pixel finds.
-  typedef struct packed {
-    logic               bx_strobe;
-    logic [STAMP_W-1:0] bx_stamp;
-    logic               expire_valid;
-    logic [STAMP_W-1:0] expire_stamp;
-    logic               trig_valid;
-    logic [STAMP_W-1:0] trig_stamp;
-    logic [TAG_W-1:0]   trig_tag;
-    logic               flush;
-  } timing_t;
-
-  typedef struct packed {
-    logic [TOT_W-1:0] tot_limit;
-    logic             tw_enable;
-    logic [TOT_W-1:0] tw_threshold;
-    pixcfg_req_t      pixcfg;
-  } setup_t;
-
-  timing_t timing_d;
-  timing_t timing_q;
-  setup_t  setup_d;
-  setup_t  setup_q;
+  // Setup fields stay single, because the register file drives them every clock.
+  bcast_timing_t timing_d;
+  bcast_timing_t timing_q;
+  bcast_setup_t  setup_d;
+  bcast_setup_t  setup_q;
 
   always_comb begin
     timing_d.bx_strobe    = d_i.bx_strobe;
@@ -55,7 +35,7 @@ module omr_bcast_reg
 
   // TIMING FIELDS
   omr_tmr_reg #(
-      .WIDTH($bits(timing_t))
+      .WIDTH($bits(bcast_timing_t))
   ) u_timing (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -91,7 +71,8 @@ module omr_bcast_reg
 
   // ASSERTIONS
   // A field added to bcast_t must be placed in one of the two halves.
-  `OMR_ASSERT_INIT(a_fields_covered, $bits(timing_t) + $bits(setup_t) == $bits(bcast_t))
+  `OMR_ASSERT_INIT(a_fields_covered, $bits(bcast_timing_t) + $bits(bcast_setup_t) == $bits(bcast_t))
+  `OMR_ASSERT(a_one_clock, $past(rst_ni) |-> q_o == $past(d_i), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_corrected_known, corrected_o, clk_i, rst_ni)
 
 endmodule

@@ -23,7 +23,8 @@ module tb_bcast_upset;
   localparam int unsigned PAD_BASE = 2 * COL_HOPS;
   localparam int unsigned CORE_SITE = PAD_BASE + CORE_COLS * LATENCY;
   localparam int unsigned HEAD_SITE = CORE_SITE + 1;
-  localparam int unsigned SITES = HEAD_SITE + 1;
+  localparam int unsigned STROBE_SITE = HEAD_SITE + 1;
+  localparam int unsigned SITES = STROBE_SITE + 1;
 
   function automatic int unsigned side_of(int unsigned column);
     return (column < LEFT_COLS) ? 0 : 1;
@@ -191,6 +192,7 @@ module tb_bcast_upset;
 
   `FLIP_HOOK(CORE_SITE, u_core.u_bcast.u_timing, 0, "core broadcast register")
   `FLIP_HOOK(HEAD_SITE, u_head.u_flush, 0, "column head flush")
+  `FLIP_HOOK(STROBE_SITE, u_spine.u_strobe, 0, "strobe chain at the centre")
 
   `undef FLIP_HOOK
 
@@ -284,6 +286,7 @@ module tb_bcast_upset;
       end
       compare_bcast(u_core.bcast_q, sent_before(LATENCY + 1), CORE_COLUMN, "core register");
       compare(u_head.flush_q == sent_before(LATENCY + 1).flush, "column head flush register");
+      compare(strobe == sent_before(BCAST_LATENCY).bx_strobe, "strobe at the regions");
       check(!$isunknown({spine_seu, core_seu, head_seu}), "correction flag unknown");
 
       check(spine_seu == spine_due.exists(cycle), $sformatf(
