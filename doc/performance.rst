@@ -358,9 +358,9 @@ and the record coder and the bit packer in the formatter.
      - 2,352
      - 1,473
    * - broadcast spine
-     - 36,697
-     - 9,145
-     - 6,084
+     - 36,866
+     - 9,161
+     - 6,093
    * - hit-OR chain
      - 130
      - 28
@@ -435,7 +435,7 @@ chain).
 The core, the column and the spine were synthesized again after their
 broadcast registers were triplicated. The periphery and hit-OR figures are
 from the run before, on the same RTL of those units. The spine grew from 539
-to 9,145 flops. Before, synthesis merged the pad registers of columns at the
+to 9,161 flops. Before, synthesis merged the pad registers of columns at the
 same distance, which carry the same timing fields, and the kept copies of the
 triplicated registers now stop that. A register per column foot is what the
 layout needs anyway, because one register could not drive twelve column feet
@@ -540,7 +540,7 @@ Triplication
 ~~~~~~~~~~~~
 
 Every triplicated register kept its three copies through synthesis. The
-netlists hold 1,237 groups in the periphery, 78 in the spine, 45 in the
+netlists hold 1,237 groups in the periphery, 79 in the spine, 45 in the
 column and five in the core.
 
 Gate level
