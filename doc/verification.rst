@@ -294,9 +294,10 @@ keeps every part busy, in RTL as well.
 Results
 ~~~~~~~
 
-The figures below are from the netlists of the RTL with the readout flush,
-before the broadcast timing fields were triplicated in the matrix. That change
-does not touch the periphery netlist.
+``gate_reset`` and ``gate_upset`` ran on the periphery netlist of the RTL with
+the readout flush, whose periphery the later triplication of the broadcast
+registers in the matrix does not change. ``gate_top`` ran on the core netlist
+with the triplicated broadcast register.
 
 .. list-table::
    :header-rows: 1
