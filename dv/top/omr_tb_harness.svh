@@ -1,6 +1,8 @@
   localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE;
   localparam int unsigned PIXEL_COLS = CORE_COLS * CORE_SIZE;
   localparam int CHIP_ID = 5;
+  localparam realtime CLOCK_PERIOD = 3.125ns;  // 320 MHz
+  localparam realtime CLOCK_LOW = 1.563ns;
 
   // DUT
   logic clk;
@@ -60,9 +62,10 @@
 
   // Power-on reset falls before the first clock edge, so it asserts asynchronously.
   initial begin
+    $timeformat(-9, 3, " ns", 0);
     clk = 0;
     rst_n = 1;
-    #1 rst_n = 0;
+    #(CLOCK_PERIOD / 4) rst_n = 0;
   end
 
   initial begin
@@ -83,7 +86,12 @@
     if (!$value$plusargs("max_clocks=%d", max_clocks)) $fatal(1, "no watchdog, pass +max_clocks=N");
   end
 
-  always #1.5625 clk = ~clk;
+  // The time precision is 1 ps, so the low half takes the odd picosecond and
+  // the period stays exactly 3.125 ns.
+  always begin
+    #(CLOCK_LOW) clk = 1;
+    #(CLOCK_PERIOD - CLOCK_LOW) clk = 0;
+  end
 
   always @(negedge clk) begin
     clocks++;
@@ -190,10 +198,11 @@
   endtask
 
   // Constant delays only, so the simulator needs no zero-delay scheduling.
+  // The rising edge is half a period after the falling one.
   task automatic reset_assert(bit after_rise = 0);
     @(negedge clk);
-    if (after_rise) #2.2;
-    else #0.7;
+    if (after_rise) #(CLOCK_PERIOD * 3 / 4);
+    else #(CLOCK_PERIOD / 4);
     rst_n = 0;
     env.reset_asserted();
   endtask
@@ -203,7 +212,7 @@
   task automatic reset_release();
     @(negedge clk);
     check_analog_zero();
-    #0.3 rst_n = 1;
+    #(CLOCK_PERIOD / 8) rst_n = 1;
     while (awaiting_crossing) @(negedge clk);
   endtask
 

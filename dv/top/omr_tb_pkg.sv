@@ -1,4 +1,7 @@
 package omr_tb_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import omr_pkg::*;
   import omr_symbols_pkg::*;
 

@@ -31,16 +31,16 @@ class omr_log;
 
   static function void error(string what);
     errors++;
-    if (errors <= max_printed) $display("FAIL [%0t] %s", $time, what);
+    if (errors <= max_printed) $display("FAIL [%0t] %s", $realtime, what);
     else if (errors == max_printed + 1) $display("FAIL (further errors not printed)");
   endfunction
 
   static function void note(string what);
-    $display("[%0t] %s", $time, what);
+    $display("[%0t] %s", $realtime, what);
   endfunction
 
   static function void debug(string what);
-    if (verbose) $display("[%0t] %s", $time, what);
+    if (verbose) $display("[%0t] %s", $realtime, what);
   endfunction
 endclass
 

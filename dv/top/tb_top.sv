@@ -5,6 +5,9 @@ module tb_top #(
     parameter int unsigned NUM_TAGS = 32,
     parameter int unsigned MAX_LATENCY = 500
 );
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import omr_pkg::*;
   import omr_symbols_pkg::*;
   import omr_tb_pkg::*;
