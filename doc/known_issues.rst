@@ -79,10 +79,10 @@ Checks with reduced scope
   Verilator library, and the ``column`` and ``token_upset`` unit tests cover
   them.
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
-  only, because their build took 20 minutes of wall time on the loaded
-  development machine and the chip simulates at about 200 clocks per second
-  at that size. Both were run once in this landing and passed (320 s and 443 s of
-  simulation after the build).
+  only. Their shared build takes about 4 minutes and their runs 7 and 8 minutes
+  on the loaded development machine, which would take the test lane of CI past
+  its half hour. Both were run once in this landing and passed (402 s and
+  475 s of simulation after a 258 s build).
 - The inefficiency on the RTL chip was measured over 459 triggers at 8 x 8
   cores and 243 at 48 x 2 cores only, because the chip simulates at a few
   hundred clocks per second and 20,000 triggers take 6.3 and 10.7 hours. The
