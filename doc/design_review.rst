@@ -234,7 +234,8 @@ is not yet built, or that fails, also stands in the known-issues list.
        to the regions: edge stations, column pads, column spine stations and
        delay registers, and the broadcast registers of every core and column
        head. One wrapper holds the field split for all of them.
-     - ``bcast_upset``, ``column_bcast_upset``
+     - ``bcast_upset``, ``column_bcast_upset``, ``top_seu`` (edge spine
+       stations and column pads)
    * - D-1
      - ECR with data value 1 is the sync frame rotated by nine bits, so a
        stream of such frames can lock a searching decoder at a wrong alignment.

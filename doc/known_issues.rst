@@ -74,10 +74,11 @@ Checks with reduced scope
   not fit the machine. The configuration return along the matrix edge uses the
   same edge-OR station as the hit-OR chain, 13 bits wide instead of 4, and is
   not synthesized at that width.
-- The top-level upset test reaches the column heads, end-of-column FIFOs, merge
-  nodes and event builder only. The sites inside the core sit in the core's
-  Verilator library, and the ``column`` and ``token_upset`` unit tests cover
-  them.
+- The top-level upset test reaches the edge spine stations and column pads,
+  column heads, end-of-column FIFOs, merge nodes and event builder only. The
+  sites inside the core sit in the core's Verilator library, and the
+  ``column``, ``token_upset``, ``bcast_upset`` and ``column_bcast_upset`` unit
+  tests cover them. Its list of pad registers is written for 8 x 8 cores.
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
   only. Their shared build takes about 4 minutes and their runs 7 and 8 minutes
   on the loaded development machine, which would take the test lane of CI past

@@ -198,7 +198,7 @@
   endtask
 
   // Constant delays only, so the simulator needs no zero-delay scheduling.
-  // The rising edge is half a period after the falling one.
+  // The clock rises about half a period after it falls.
   task automatic reset_assert(bit after_rise = 0);
     @(negedge clk);
     if (after_rise) #(CLOCK_PERIOD * 3 / 4);

@@ -14,13 +14,16 @@
     SEU_NODE_SKID,
     SEU_RELEASE_IDLE,
     SEU_RELEASE_TAG,
-    SEU_LOSS_ROOT
+    SEU_LOSS_ROOT,
+    SEU_SPINE_STATION,
+    SEU_SPINE_PAD
   } seu_site_e;
 
   localparam int SEU_GAP = 250;  // clocks between flips
   localparam int SEU_SETTLE = 60;  // clocks from a flip to its readback
   localparam int SEU_HEAD_POINTER_W = $clog2(NUM_TAGS) + 1;
   localparam int SEU_HEAD_READ = TOKEN_DELAY - 1;
+  localparam int SEU_SPINE_PADS[12] = '{0, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14};  // 2 * column + stage
 
   seu_site_e seu_site;
   bit seu_armed;
@@ -36,6 +39,14 @@
   bit seu_walking;
   bit seu_loss_alone;
   string seu_results[$];
+  string seu_label;
+  int seu_launch_clock = -1000;  // latest trigger on the periphery's broadcast
+  int seu_spine_delay;  // clocks from that trigger to a spine flip
+  bit seu_spine_two;  // self-test: two copies flipped, which the spine checks must catch
+  bit seu_spine_check;
+  bit seu_spine_settle;
+  int seu_spine_width;  // timing register of a station or pad
+  logic [63:0] seu_spine_value;
 
   // One copy is flipped, and the copies are read back so that a flip that did not take fails.
 `define OMR_SEU_FLIP(site, position) \
@@ -149,6 +160,55 @@
       else if (seu_armed && seu_site == SEU_RELEASE_TAG && u_dut.u_periphery.u_event_builder.u_release_tmr.u_copy_c.value_q[TAG_W])
         `OMR_SEU_FLIP(u_dut.u_periphery.u_event_builder.u_release_tmr, seu_bit)
     end
+
+    // broadcast spine
+`define OMR_SEU_STATION(side, hop) u_dut.u_matrix.u_broadcast.g_side[side].g_hop[hop].g_station.u_station.u_timing
+`define OMR_SEU_PAD(column, stage) u_dut.u_matrix.u_broadcast.g_column[column].g_pad.g_stage[stage].u_pad.u_timing
+    initial seu_spine_width = $bits(`OMR_SEU_STATION(0, 0).q_o);
+    always @(posedge clk) if (u_dut.u_periphery.bcast_o.trig_valid) seu_launch_clock = clocks;
+
+    // The flip lands a set number of clocks after a trigger launch, so that
+    // some flips meet the trigger in the register. The voted output must
+    // hold its value through the flip, and the copies agree one clock later.
+`define OMR_SEU_SPINE(kind, number, site) \
+    always @(negedge clk) begin \
+      if (seu_spine_settle && seu_site == kind && seu_unit == number) begin \
+        omr_log::check(site.u_copy_a.value_q == site.u_copy_b.value_q && site.u_copy_b.value_q == site.u_copy_c.value_q, \
+                       $sformatf("seu: %s copies still differ a clock after the flip", seu_label)); \
+        seu_spine_settle = 0; \
+      end \
+      if (seu_armed && seu_site == kind && seu_unit == number && clocks == seu_launch_clock + seu_spine_delay) begin \
+        seu_spine_value = 64'(site.q_o); \
+        if (seu_spine_two) `OMR_SEU_FLIP_TWO(site, seu_bit) \
+        else `OMR_SEU_FLIP(site, seu_bit) \
+        seu_spine_check = 1; \
+      end \
+    end \
+    always @(posedge clk) begin \
+      if (seu_spine_check && seu_site == kind && seu_unit == number) begin \
+        omr_log::check(64'(site.q_o) == seu_spine_value, \
+                       $sformatf("seu: %s not masked, voted %h, expected %h", seu_label, site.q_o, seu_spine_value)); \
+        seu_spine_check = 0; \
+        seu_spine_settle = 1; \
+      end \
+    end
+
+    `OMR_SEU_SPINE(SEU_SPINE_STATION, 0, `OMR_SEU_STATION(0, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_STATION, 1, `OMR_SEU_STATION(0, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_STATION, 2, `OMR_SEU_STATION(1, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_STATION, 3, `OMR_SEU_STATION(1, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 0, `OMR_SEU_PAD(0, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 2, `OMR_SEU_PAD(1, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 4, `OMR_SEU_PAD(2, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 5, `OMR_SEU_PAD(2, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 6, `OMR_SEU_PAD(3, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 7, `OMR_SEU_PAD(3, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 8, `OMR_SEU_PAD(4, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 9, `OMR_SEU_PAD(4, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 10, `OMR_SEU_PAD(5, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 11, `OMR_SEU_PAD(5, 1))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 12, `OMR_SEU_PAD(6, 0))
+    `OMR_SEU_SPINE(SEU_SPINE_PAD, 14, `OMR_SEU_PAD(7, 0))
   end
 
   // READBACK
@@ -182,6 +242,7 @@
   task automatic seu_upset(seu_site_e site, int unit, int position, string name, int limit = 30000, bit on_trigger = 0);
     int start = clocks;
     string label = $sformatf("%s bit %0d copy %s", name, position, (seu_round % 3 == 0) ? "a" : (seu_round % 3 == 1) ? "b" : "c");
+    seu_label = label;
     seu_site = site;
     seu_unit = unit;
     seu_bit = position;
@@ -259,6 +320,17 @@
     seu_upset(SEU_RELEASE_TAG, 0, seu_round % TAG_W, "builder released tag with the pulse");
     seu_upset(SEU_RELEASE_TAG, 0, TAG_W, "builder release pulse with the pulse");
 
+    // broadcast spine, one copy of a station or column pad register
+    for (int unit = 0; unit < 4; unit++) begin
+      seu_spine_delay = 1 + seu_round % 7;
+      seu_upset(SEU_SPINE_STATION, unit, (7 * seu_round + unit) % seu_spine_width, $sformatf("spine side %0d station %0d", unit / 2, unit % 2));
+    end
+    foreach (SEU_SPINE_PADS[i]) begin
+      seu_spine_delay = 1 + seu_round % 7;
+      seu_upset(SEU_SPINE_PAD, SEU_SPINE_PADS[i], (7 * seu_round + i) % seu_spine_width,
+                $sformatf("column %0d pad stage %0d", SEU_SPINE_PADS[i] / 2, SEU_SPINE_PADS[i] % 2));
+    end
+
     // sites that need back-pressure from the bursts
     seu_upset(SEU_EOC_FULL, 7, 2 + seu_round % 5, "column 7 FIFO fill while full", 80000);
     for (int node = 0; node < 7; node++)
@@ -268,6 +340,7 @@
   task automatic test_seu();
     real density;
     if (!$value$plusargs("density=%f", density)) density = 0.00094;
+    seu_spine_two = $test$plusargs("seu_spine_two");
     if (CORE_ROWS != 8 || CORE_COLS != 8) $fatal(1, "seu: the upset sites are mapped for 8 x 8 cores only");
     bench_start();
     wait_lock();

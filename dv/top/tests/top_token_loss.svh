@@ -1,5 +1,9 @@
   // Uses the upset sites of top_seu.svh.
   localparam int LOSS_WATCHDOG = 300;  // crossings
+  // The wait for a root beat holding a record and the root token is long,
+  // because under this traffic such a beat comes about once in 18,000 clocks
+  // and the first can take over 49,000.
+  localparam int LOSS_PAIR_WAIT = 160000;  // clocks
 
   // FLUSH MONITOR
   // The periphery's broadcast gives the launch clock of every flush and
@@ -162,7 +166,7 @@
     env.trigger_limit = 1 << 30;
     env.random_triggers = 1;
     wait_crossings(100);
-    loss_and_recovery("under traffic", 40000, 0, busy_end);
+    loss_and_recovery("under traffic", LOSS_PAIR_WAIT, 0, busy_end);
     env.trigger_limit = env.source.triggers_scheduled + 80;
     while (env.source.triggers_scheduled < env.trigger_limit) @(posedge bx_clk);
     env.random_triggers = 0;
