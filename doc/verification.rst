@@ -126,10 +126,10 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - Measured
    * - lines of RTL with every point hit
      - 90 %
-     - 95 % (783 of 817)
+     - 95 % (802 of 836)
    * - branches of RTL
      - 90 %
-     - 99 % (747 of 751)
+     - 99 % (721 of 725)
    * - cover points
      - all
      - 31 of 32 (``c_size_192x224`` is hit by ``make test-top`` only)
