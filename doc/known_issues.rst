@@ -52,7 +52,7 @@ Design weaknesses
   hits of the flushed crossing. The same seeds and three more passed on clean
   builds of the landed design, and the log of that run was not kept, so the
   cause (most likely a build from sources in the middle of an edit) is not
-  proven.
+  proven. Seeds 2 to 13 passed again with the present bench.
 - The trigger manager drops a triggered crossing, with no L1ID, only when the
   event-order FIFO is full and its open run holds 65535 events. The L1ID reset
   of an ECR is deferred while the FIFO is full.
