@@ -84,8 +84,6 @@ Checks with reduced scope
   on the loaded development machine, which would take the test lane of CI past
   its half hour. Both were run once in this landing and passed (402 s and
   475 s of simulation after a 258 s build).
-- The inefficiency on the RTL chip was measured over 459 triggers at 8 x 8
-  cores and 243 at 48 x 2 cores only, because the chip simulates at a few
-  hundred clocks per second and 20,000 triggers take 6.3 and 10.7 hours. The
-  figure over 20,000 triggers comes from the statistical region model.
-- The link model's column delay rests on 486 tokens of one 48-core RTL column.
+- The inefficiency on the RTL chip at 48 x 2 cores was measured over 8,000
+  triggers in four segments, because 20,000 take about 10 core-hours at 170
+  clocks per second. The 8 x 8 chip was run over 20,000 triggers.

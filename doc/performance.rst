@@ -151,9 +151,14 @@ the buffer full.
 ``tb_perf_top`` runs the chip with the cluster source on every pixel and the
 command stream of the link bench. It decodes the lanes and looks up every hit
 of a triggered crossing in its event, so hits lost anywhere count. A short run
-of 100 triggers gives its speed, and ``make perf`` runs the full 20,000
-triggers only if they fit in two hours, otherwise as many as fit in 90
-minutes. A shorter run is reported as a miss.
+of 100 triggers gives its speed. ``make perf`` can split each chip size into
+segments with seeds 1, 2 and so on (``PERF_TOP_SEGMENTS`` and
+``PERF_TOP_TRIGGERS``, also per size), which run side by side with equal
+shares of the triggers and are merged into one figure. Counts are summed,
+maxima are taken and the latency percentiles come from the merged histogram.
+A segment that does not finish, fails or misses a field makes the figure a
+miss, and the matrix model repeats the same segments. A run of fewer than
+20,000 triggers is reported as a miss.
 
 The link bench drives the command input with sync frames and then one frame
 per four crossings, a trigger frame whenever one of its four crossings is
@@ -199,11 +204,15 @@ Results
      - 0.0035 % (111 of 3,208,544 hits)
      - region model, 20,000 triggers, 797,867 crossings
      - pass
-   * - inefficiency on the RTL chip
+   * - inefficiency on the RTL chip, 8 x 8 cores
      - below 0.1 %, 20,000 triggers
-     - no hit lost, 1,794 hits in 459 triggers (8 x 8) and 1,184 in 243
-       (48 x 2)
-     - ``omr_top``, ``PERF_TOP_BUDGET`` of 600 s
+     - 0.0013 % (1 of 76,554 hits)
+     - ``omr_top``, 20,000 triggers in five segments
+     - pass
+   * - inefficiency on the RTL chip, 48 x 2 cores
+     - below 0.1 %, 20,000 triggers
+     - 0.0022 % (1 of 45,021 hits)
+     - ``omr_top``, 8,000 triggers in four segments
      - miss, too few triggers
    * - region overflow at 2.5 x
      - within 25 % of the model
@@ -228,7 +237,7 @@ Results
    * - 99.9th-percentile latency
      - under 4 us
      - 3.225 us (median 1.15 us, largest 4.65 us)
-     - periphery, 20,000 triggers, column delay 121 clocks
+     - periphery, 20,000 triggers, column delay 126 clocks
      - pass
    * - 1.5 x design rate, periphery
      - nothing lost but flagged truncations
@@ -262,24 +271,25 @@ found the buffer full. The hits lost from triggered crossings are counted
 only in the loss counter, which the status block reports, and no event is
 flagged, so the target is missed there.
 
-The RTL chip runs decoded every event and found every hit of a triggered
-crossing, with no extra hit, wrong ToT, flagged event or failed assertion. No
-column was stalled. Every token of the 8 x 8 chip came exactly when the link
-model would have sent it. In the 48 x 2 chip one token of 486 came one clock
-later, so the full-size link runs used a column delay of 121 clocks. Repeated
-with the same sizes and trigger counts, the link model gave p50, p999 and
-largest latencies of 375, 475 and 475 ns at 8 x 8 (chip 400, 475 and 475 ns)
-and 625, 725 and 725 ns at 48 x 2 (the same as the chip), and a payload within
-6 % of the chip's.
+The RTL chip runs decoded every event, with no extra hit, wrong ToT, flagged
+event or failed assertion. Each size lost one hit of a tagged event (8 x 8 in
+its first segment, 48 x 2 in its third), which is what the region model's
+0.0035 % predicts. The bench counts them but does not name their cause. No
+column was stalled. Every one of the 160,000 column tokens of the 8 x 8 chip
+came exactly when the link model would have sent it. Of the 16,000 tokens of
+the 48-core columns, 20 came up to 6 clocks later, so the full-size link runs
+used a column delay of 126 clocks. Repeated with the same segments, the link
+model gave p50, p999 and largest latencies of 375, 475 and 525 ns at 8 x 8
+(the same as the chip) and 625, 750 and 775 ns at 48 x 2 (chip 625, 750 and
+750 ns), and payloads of 4.03 % and 4.64 % against the chip's 4.07 % and
+4.58 %.
 
 Not run
 -------
 
-- The inefficiency was not measured on RTL over 20,000 triggers, because the
-  chip simulates at 281 clocks per second at 8 x 8 cores and 166 at 48 x 2, so
-  20,000 triggers take 6.3 and 10.7 hours.
-- The column calibration rests on 486 tokens of a 48-core column. A longer
-  run can find a later token, which would raise the column delay.
+- The inefficiency at 48 x 2 cores was measured over 8,000 triggers, because
+  the chip simulates at about 170 clocks per second at that size and 20,000
+  triggers take about 10 core-hours.
 - The region occupancy caused by column back-pressure at 1.5 times the rate
   was not measured.
 
@@ -288,9 +298,16 @@ Simulation build and speed
 
 The top-level tests of ``make test`` build the chip with ``omr_core`` made once
 into a Verilator library. A whole-chip build at 64 x 64 without it grew past
-9 GB and did not finish in an hour. The figures below come from builds and runs
-of ``make test`` tests. The speeds were taken while the machine ran about 18
-jobs on its 8 cores, so an idle machine is faster.
+9 GB and did not finish in an hour. Each top-level test starts in an initial
+block of its own, because Verilator inlines every task into the process that
+calls it, and one process holding all the tests became one C++ function that
+took eight minutes to compile. The clocked C++ is compiled at ``-O1`` and the
+start-up code at ``-O0``. Against Verilator's ``-Os`` this built the 56-column
+merge-tree test in 52 s instead of 201 s and ran ``top_main`` a fifth faster.
+
+The figures below were taken on the development machine while other jobs kept
+it loaded, so an idle machine builds faster. Speeds are simulated clocks per
+second of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -298,16 +315,16 @@ jobs on its 8 cores, so an idle machine is faster.
    * - Matrix
      - Build
      - Simulation
-   * - 64 x 64 (``top_main``)
-     - core library 37 s, chip 35 s, 0.31 GB peak (idle machine)
-     - about 250 clocks per second
-   * - 192 x 224 (``top_large``)
-     - chip 84 s of CPU (20 minutes of wall time under load), 0.88 GB peak
-     - about 200 clocks per second
+   * - 64 x 64 (``top_main`` of ``make test``, coverage on)
+     - 538 s of CPU for the core library and the chip, 0.96 GB peak
+     - 220 clocks per second
+   * - 192 x 224 (``top_large`` of ``make test-top``)
+     - 258 s of wall time with three compile jobs
+     - 20 clocks per second
 
-At these speeds a 20,000-trigger run (6.4 million clocks) takes over seven
-hours, so ``make test`` keeps its runs short and ``make perf`` holds the long
-ones.
+At these speeds a 20,000-trigger run (6.4 million clocks) at 64 x 64 takes
+about eight hours, so ``make test`` keeps its runs short and ``make perf``
+splits its long runs into segments that run side by side.
 
 Synthesis and timing
 --------------------

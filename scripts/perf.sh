@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
 # Usage: scripts/perf.sh [--quick] [region] [buffer] [top] [link], all sections by default
 # PERF_OUT replaces the output folder build/perf. PERF_TOP_LIMIT and
-# PERF_TOP_BUDGET replace the seconds allowed to the RTL chip runs.
+# PERF_TOP_BUDGET replace the seconds allowed to one segment of an RTL chip
+# run. PERF_TOP_SIZES picks the chip sizes (8x8 48x2). PERF_TOP_SEGMENTS and
+# PERF_TOP_TRIGGERS set the segments and triggers of every size, and
+# PERF_TOP_SEGMENTS_48x2 or PERF_TOP_TRIGGERS_8x8 those of one size.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
@@ -23,6 +26,7 @@ if [ "${1:-}" = "--quick" ]; then
   top_budget=600
   shift
 fi
+top_sizes=${PERF_TOP_SIZES:-8x8 48x2}
 full_limit=${PERF_TOP_LIMIT:-$full_limit}
 top_budget=${PERF_TOP_BUDGET:-$top_budget}
 sections=" ${*:-region buffer top link} "
@@ -42,6 +46,12 @@ report() {
 # Figures kept for comparison, with no target of their own.
 note() {
   summary+=("make perf: $*")
+}
+
+# setting NAME SIZE DEFAULT reads NAME_SIZE, then NAME, then the default.
+setting() {
+  local sized=$1_$2
+  echo "${!sized:-${!1:-$3}}"
 }
 
 # A missing field leaves the expression unparsable, which is a miss.
@@ -107,12 +117,14 @@ build() {
 }
 
 # run NAME VARIANT SEED LOG [PLUSARGS]
-# Assertions may not stop a run, so that its figures are still printed.
+# Assertions may not stop a run, so that its figures are still printed. The
+# time-out is twice the planned limit, so that a loaded machine does not cut a
+# run the plan allowed.
 run() {
   local name=$1 variant=$2 seed=$3 log=$4
   shift 4
   rm -f "$log"
-  (cd "$out/$name" && timeout 14400 "./obj$variant/Vtb_perf_$name" \
+  (cd "$out/$name" && timeout $((2 * full_limit > 14400 ? 2 * full_limit : 14400)) "./obj$variant/Vtb_perf_$name" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000000 "$@" >"$log" 2>&1)
 }
 
@@ -198,12 +210,30 @@ if [[ $sections == *" buffer "* ]] && build buffer "" tb_perf_buffer ""; then
 fi
 
 # INEFFICIENCY ON THE RTL CHIP
-# A short run of each size gives its speed. The full trigger count runs only if
-# it fits in full_limit, otherwise as many triggers as fit in top_budget.
-variants=(_8x8 _48x2)
-if [[ $sections == *" top "* ]] &&
-  build top _8x8 tb_perf_top omr_core -GCORE_ROWS=8 -GCORE_COLS=8 &&
-  build top _48x2 tb_perf_top omr_core -GCORE_ROWS=48 -GCORE_COLS=2; then
+# A short run of each size gives its speed. A size may be split into segments
+# with seeds 1, 2 and so on, which run in parallel with equal shares of the
+# triggers and are merged into one figure set. The full trigger count runs only
+# if one segment of it fits in full_limit, otherwise as many triggers as fit in
+# top_budget.
+variants=()
+for size in $top_sizes; do
+  variants+=("_$size")
+done
+
+# share COUNT SEGMENTS INDEX
+share() {
+  echo $(($1 / $2 + ($3 <= $1 % $2 ? 1 : 0)))
+}
+
+top_ready=1
+if [[ $sections == *" top "* ]]; then
+  for variant in "${variants[@]}"; do
+    rows=${variant#_}
+    build top "$variant" tb_perf_top omr_core -GCORE_ROWS="${rows%x*}" -GCORE_COLS="${rows#*x}" ||
+      top_ready=0
+  done
+fi
+if [[ $sections == *" top "* ]] && [ "$top_ready" = 1 ]; then
   for variant in "${variants[@]}"; do
     (
       start=$(date +%s)
@@ -213,33 +243,58 @@ if [[ $sections == *" top "* ]] &&
   done
   wait
   for variant in "${variants[@]}"; do
-    rm -f "$out/top/design$variant.log"
+    size=${variant#_}
+    segments=$(setting PERF_TOP_SEGMENTS "$size" 1)
+    wanted=$(setting PERF_TOP_TRIGGERS "$size" "$triggers")
+    if ! [[ $segments =~ ^[1-9][0-9]*$ && $wanted =~ ^[1-9][0-9]*$ ]]; then
+      report "segments $segments and triggers $wanted of the $size RTL chip are not counts: MISS"
+      segments=1
+      wanted=0
+    fi
+    rm -f "$out/top/design$variant".log "$out/top/design$variant".seg*.log
     clocks=$(field "$out/top/speed$variant.log" top clocks)
     seconds=$(cat "$out/top/speed$variant.seconds")
     plan=$(python3 -c "
 speed = ${clocks:-0} / $seconds
-needed = (1200 + 500 + 40 * $triggers + 1000) * 8
-count = $triggers if needed / speed <= $full_limit else int(($top_budget * speed / 8 - 2700) / 40)
-print(max(count, 0), round(speed), round(needed / speed / 3600, 1))" 2>/dev/null) || plan="0 0 0"
+needed = (1200 + 500 + 40 * -(-$wanted // $segments) + 1000) * 8
+fit = $segments * int(($top_budget * speed / 8 - 2700) / 40)
+count = $wanted if needed / speed <= $full_limit else min(fit, $wanted)
+print(max(count, 0), round(speed), round((2700 + 40 * 20000) * 8 / speed / 3600, 1))" 2>/dev/null) ||
+      plan="0 0 0"
     read -r count speed hours <<<"$plan"
-    echo "$count $speed $hours" >"$out/top/plan$variant"
-    [ "$count" -gt 0 ] && run top "$variant" 1 "$out/top/design$variant.log" +triggers="$count" &
+    echo "$count $speed $hours $segments" >"$out/top/plan$variant"
+    for ((segment = 1; segment <= segments; segment++)); do
+      part=$(share "$count" "$segments" "$segment")
+      [ "$part" -gt 0 ] && run top "$variant" "$segment" "$out/top/design$variant.seg$segment.log" \
+        +triggers="$part" &
+    done
   done
   wait
   for variant in "${variants[@]}"; do
     log=$out/top/design$variant.log
     size=${variant#_}
     finished "$out/top/speed$variant.log" || report "speed run of the RTL chip, $size cores, failed: MISS"
-    finished "$log" || report "run of the RTL chip, $size cores, did not complete: MISS"
-    read -r count speed hours <"$out/top/plan$variant"
+    read -r count speed hours segments <"$out/top/plan$variant"
+    parts=()
+    for ((segment = 1; segment <= segments; segment++)); do
+      part=$(share "$count" "$segments" "$segment")
+      finished "${log%.log}.seg$segment.log" || report "segment $segment of the RTL chip run, $size" \
+        "cores (seed $segment, $part triggers), did not complete: MISS"
+      parts+=("$segment:${log%.log}.seg$segment.log")
+    done
+    if ! problem=$(python3 "$root/scripts/perf_merge.py" "$log" "${parts[@]}" 2>&1); then
+      report "inefficiency on the RTL chip, $size cores: no figure, ${problem//"$out"\//}: MISS"
+      continue
+    fi
     value=$(field "$log" inefficiency inefficiency)
     sent=$(field "$log" top triggers)
     lost=$(field "$log" hits lost)
     hits=$(field "$log" hits hits)
     short=""
-    [ "${sent:-0}" -lt 20000 ] && short=" (short of 20,000 at $speed clocks/s, 20,000 take $hours h)"
+    [ "${sent:-0}" -lt 20000 ] && short=" (short of 20,000 at $speed clocks/s, 20,000 take $hours core-hours)"
     report "inefficiency on the RTL chip, $size cores: $value, $lost of $hits hits over $sent" \
-      "triggers$short: $(verdict "$value < 0.001 and $sent >= 20000")"
+      "triggers in $segments segments (seeds $(field "$log" segments seeds))$short:" \
+      "$(verdict "$value < 0.001 and $sent >= 20000")"
   done
 fi
 
@@ -248,15 +303,29 @@ fi
 # matrix model of the link bench would have sent it. At 8 x 8 the model may
 # never be the earlier. The 48-core column sets the delay of the full-size link
 # runs, raised by its largest lateness. The model then repeats each RTL run
-# with its size and trigger count, so that latency and load can be compared.
+# with its size, segments, seeds and trigger counts, so that latency and load
+# can be compared.
 needed=""
-if [[ $sections == *" link "* ]] &&
-  build link _8x8 tb_perf_link "" -GCORE_ROWS=8 -GCORE_COLS=8 &&
-  build link _48x2 tb_perf_link "" -GCORE_ROWS=48 -GCORE_COLS=2; then
+link_ready=1
+if [[ $sections == *" link "* ]]; then
   for variant in "${variants[@]}"; do
-    rm -f "$out/link/model$variant.log"
-    count=$(field "$out/top/design$variant.log" top triggers)
-    [ -n "$count" ] && run link "$variant" 1 "$out/link/model$variant.log" +triggers="$count" &
+    rows=${variant#_}
+    build link "$variant" tb_perf_link "" -GCORE_ROWS="${rows%x*}" -GCORE_COLS="${rows#*x}" ||
+      link_ready=0
+  done
+fi
+if [[ $sections == *" link "* ]] && [ "$link_ready" = 1 ]; then
+  for variant in "${variants[@]}"; do
+    rm -f "$out/link/model$variant".log "$out/link/model$variant".seg*.log
+    IFS=, read -r -a seeds <<<"$(field "$out/top/design$variant.log" segments seeds)"
+    IFS=, read -r -a counts <<<"$(field "$out/top/design$variant.log" segments triggers)"
+    parts=()
+    for index in "${!seeds[@]}"; do
+      run link "$variant" "${seeds[index]}" "$out/link/model$variant.seg${seeds[index]}.log" \
+        +triggers="${counts[index]}" &
+      parts+=("${seeds[index]}:$out/link/model$variant.seg${seeds[index]}.log")
+    done
+    echo "${parts[*]}" >"$out/link/parts$variant"
   done
   wait
   for variant in "${variants[@]}"; do
@@ -264,6 +333,15 @@ if [[ $sections == *" link "* ]] &&
     model_log=$out/link/model$variant.log
     size=${variant#_}
     rows=${size%x*}
+    read -r -a parts <"$out/link/parts$variant"
+    if [ "${#parts[@]}" -eq 0 ]; then
+      echo "FAIL no RTL segments to repeat" >"$model_log"
+    else
+      for part in "${parts[@]}"; do
+        finished "${part#*:}" || report "model segment ${part#*"$out"/} did not complete: MISS"
+      done
+      python3 "$root/scripts/perf_merge.py" "$model_log" "${parts[@]}"
+    fi
     tokens=$(field "$rtl" column_model tokens)
     latest=$(field "$rtl" column_model latest)
     delay=$(field "$rtl" column_model delay)
@@ -283,6 +361,7 @@ if [[ $sections == *" link "* ]] &&
         figures+=("$(field "$log" payload payload)")
       done
       note "latency p50/p999/max and payload of the $size chip, $(field "$rtl" top triggers) triggers" \
+        "in $(field "$model_log" segments segments) segments (seeds $(field "$model_log" segments seeds))" \
         "(no target): RTL ${figures[0]} ns, ${figures[1]}, model ${figures[2]} ns, ${figures[3]}"
     else
       report "model run of the $size chip did not complete: MISS"

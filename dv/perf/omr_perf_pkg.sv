@@ -229,4 +229,13 @@ package omr_perf_pkg;
     return real'(sorted[index]);
   endfunction
 
+  // Value and count pairs in rising order, so that runs can be merged exactly.
+  function automatic string histogram(ref longint values[$]);
+    int counts[longint];
+    string text = "";
+    foreach (values[index]) counts[values[index]]++;
+    foreach (counts[value]) text = {text, $sformatf(" %0d:%0d", value, counts[value])};
+    return text;
+  endfunction
+
 endpackage

@@ -362,6 +362,7 @@ module tb_perf_link;
              capacity / LANES);
     $display("perf latency_ns p50 %.0f p999 %.0f max %.0f", percentile(latency_ns, 0.5),
              percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
+    $display("perf latency_hist%s", histogram(latency_ns));
     link.check(link.errors == 0 && trailers == all_events.size(), $sformatf(
                "%0d trailers for %0d events", trailers, all_events.size()));
     scoreboard.report();

@@ -420,6 +420,7 @@ module tb_perf_top;
              capacity / LANES);
     $display("perf latency_ns p50 %.0f p999 %.0f max %.0f", percentile(latency_ns, 0.5),
              percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
+    $display("perf latency_hist%s", histogram(latency_ns));
     $display("perf column_stalls %0d", column_stalls);
     if (model_tokens != 0) begin
       $display("perf column_model delay %0d tokens %0d late %0d latest %0d", MODEL_DELAY,

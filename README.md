@@ -95,16 +95,15 @@ this landing. The conditions and limits of every run are in
 
 | Target | Required | Measured |
 |---|---|---|
-| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0035 % (statistical region model, 20,000 triggers); the RTL chip lost no hit in 459 (8 x 8 cores) and 243 (48 x 2 cores) triggers, short of 20,000 |
+| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0013 % on the RTL chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers); 0.0022 % at 48 x 2 cores (1 of 45,021 hits, 8,000 triggers, short of 20,000); 0.0035 % in the statistical region model |
 | Region overflow against the loss model, 2.5x / 3.125x / 3.625x | within 25 % | -5.3 % / -7.7 % / -6.8 % (128 RTL regions, 60,000 crossings) |
 | Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
-| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay calibrated on RTL columns) |
+| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay of 126 clocks calibrated on RTL columns) |
 | 1.5 times the design rate | only flagged truncations lost | periphery: nothing lost, payload 67.2 %; region model: 0.043 % of triggered hits lost to region overflow (missed) |
 
 The periphery runs use a model of the matrix at the column interface, with its
-column delay calibrated against RTL columns, and the inefficiency over 20,000
-triggers uses a model of the region buffers. The RTL chip simulates too slowly
-for 20,000 triggers in one run.
+column delay calibrated against RTL columns. The RTL chip is run in segments
+with their own seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
 point hit, and 31 of 32 cover points (goal 90 %, 90 % and all). The point it
