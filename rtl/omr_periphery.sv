@@ -229,11 +229,10 @@ module omr_periphery
   logic       [CORE_COLS-1:0] eoc_seu;
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_eoc
-    omr_eoc_fifo #(
-        .COLUMN(column)
-    ) u_eoc_fifo (
+    omr_eoc_fifo u_eoc_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
+        .column_i    (COL_W'(column)),
         .flush_i     (column_flush[column]),
         .col_valid_i (col_valid_i[column]),
         .col_word_i  (col_word_i[column]),

@@ -23,11 +23,10 @@ module omr_eoc_fifo_view
     output logic                            held_pair_o
 );
 
-  omr_eoc_fifo #(
-      .COLUMN(COLUMN)
-  ) u_fifo (
+  omr_eoc_fifo u_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .column_i    (COL_W'(COLUMN)),
       .flush_i     (flush_i),
       .col_valid_i (col_valid_i),
       .col_word_i  (col_word_i),

@@ -3,19 +3,18 @@
 
 module omr_eoc_fifo
   import omr_pkg::*;
-#(
-    parameter int unsigned COLUMN = 0
-) (
-    input  logic       clk_i,
-    input  logic       rst_ni,
-    input  logic       flush_i,       // watchdog recovery, empties the buffer
-    input  logic       col_valid_i,
-    input  col_word_t  col_word_i,
-    output logic       col_ready_o,
-    output logic       beat_valid_o,
-    output tree_beat_t beat_o,
-    input  logic       beat_ready_i,
-    output logic       seu_o          // a pointer, token flag or tag copy corrected
+(
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [COL_W-1:0] column_i,      // static
+    input  logic             flush_i,       // watchdog recovery, empties the buffer
+    input  logic             col_valid_i,
+    input  col_word_t        col_word_i,
+    output logic             col_ready_o,
+    output logic             beat_valid_o,
+    output tree_beat_t       beat_o,
+    input  logic             beat_ready_i,
+    output logic             seu_o          // a pointer, token flag or tag copy corrected
 );
 
   localparam int unsigned DEPTH = EOC_FIFO_DEPTH;
@@ -23,7 +22,6 @@ module omr_eoc_fifo
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
 
   `OMR_ASSERT_INIT(a_depth_pow2, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
-  `OMR_ASSERT_INIT(a_column_range, COLUMN < (1 << COL_W))
 
   // STORAGE AND POINTERS
   // Pointers, fill level and the token flag and tag of every word are
@@ -89,7 +87,7 @@ module omr_eoc_fifo
     tree.token    = word.token;
     tree.stale    = word.stale;
     tree.tag      = word.tag;
-    tree.column   = word.token ? '0 : COL_W'(COLUMN);
+    tree.column   = word.token ? '0 : column_i;
     tree.core_row = word.core_row;
     tree.region   = word.region;
     tree.hit_map  = word.hit_map;

@@ -92,11 +92,10 @@ module tb_merge_tree
   logic                           seu;
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_column
-    omr_eoc_fifo #(
-        .COLUMN(column)
-    ) u_eoc_fifo (
+    omr_eoc_fifo u_eoc_fifo (
         .clk_i       (clk),
         .rst_ni      (rst_n),
+        .column_i    (COL_W'(column)),
         .flush_i     (flush),
         .col_valid_i (col_valid[column]),
         .col_word_i  (col_word[column]),

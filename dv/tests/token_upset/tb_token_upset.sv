@@ -200,11 +200,10 @@ module tb_token_upset;
   assign bx_strobe = rst_n && (phase == PHASES - 1);
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_leaf
-    omr_eoc_fifo #(
-        .COLUMN(column)
-    ) u_fifo (
+    omr_eoc_fifo u_fifo (
         .clk_i       (clk),
         .rst_ni      (rst_n),
+        .column_i    (COL_W'(column)),
         .flush_i     (1'b0),
         .col_valid_i (leaf_col_valid[column]),
         .col_word_i  (leaf_col_word[column]),
