@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-# Draw one-line RTL mutants: scripts/mutants_draw.py [--add N | --doc RESULTS | --list]
+# Draw one-line RTL mutants: scripts/mutants_draw.py [--add N | --doc RESULTS]
 
 import argparse
 import hashlib
-import os
 import re
 import subprocess
 import sys
@@ -22,50 +21,28 @@ UNIT_CAP = 2  # rows per unit and kind before the cap is lifted
 COLUMNS = ["id", "draw", "unit", "kind", "file", "line", "operator", "test", "old", "new"]
 
 # UNITS AND THEIR TESTS
+# A file without a row here is its own unit, with a test of the same name.
 UNITS = {
-    "omr_cmd_decoder": ("cmd_decoder", "cmd_decoder"),
-    "omr_trigger_manager": ("trigger_manager", "trigger_manager"),
     "omr_tag_pool": ("trigger_manager", "trigger_manager"),
     "omr_event_fifo": ("trigger_manager", "trigger_manager"),
-    "omr_global_regs": ("global_regs", "global_regs"),
-    "omr_cal_sequencer": ("cal_sequencer", "cal_sequencer"),
-    "omr_adc_sequencer": ("adc_sequencer", "adc_sequencer"),
     "omr_eoc_fifo": ("merge_tree", "merge_tree"),
     "omr_merge_node": ("merge_tree", "merge_tree"),
-    "omr_merge_tree": ("merge_tree", "merge_tree"),
-    "omr_event_builder": ("event_builder", "event_builder"),
-    "omr_formatter": ("formatter", "formatter"),
     "omr_record_coder": ("formatter", "formatter"),
     "omr_bit_packer": ("formatter", "formatter"),
     "omr_block_fifo": ("formatter", "formatter_fifo"),
-    "omr_lanes": ("lanes", "lanes"),
     "omr_lane_tx": ("lanes", "lanes_tx"),
-    "omr_loss_sum": ("loss_sum", "loss_sum"),
-    "omr_pixel_region": ("pixel_region", "pixel_region"),
     "omr_column_head": ("column", "column"),
     "omr_column_stage": ("column", "column"),
     "omr_core_readout": ("column", "column"),
     "omr_column": ("column", "column_cores"),
-    "omr_core": ("core", "core"),
     "omr_core_config": ("core", "core"),
-    "omr_matrix": ("matrix", "matrix"),
     "omr_broadcast": ("matrix", "matrix"),
     "omr_hit_or": ("matrix", "matrix"),
     "omr_edge_or": ("matrix", "matrix"),
 }
 
-OPERATORS = [
-    "eq_ne",          # == and != swapped
-    "and_or",         # && and || swapped
-    "drop_not",       # a logical ! removed
-    "add_sub",        # binary + and - swapped
-    "const_step",     # a literal moved by one
-    "lt_le",          # < and <=, > and >= swapped
-    "invert_if",      # if condition negated
-    "bit_index",      # constant bit select moved to its neighbour
-    "swap_ternary",   # arms of ?: swapped
-    "bit_and_or",     # binary & and | swapped
-]
+OPERATORS = ["eq_ne", "and_or", "drop_not", "add_sub", "const_step", "lt_le", "invert_if",
+             "bit_index", "swap_ternary", "bit_and_or"]
 
 CONTROL_WORDS = set("""
 valid ready push pop take accept grant request req ack stall full empty ptr pointer count
@@ -99,15 +76,9 @@ IF_LINE = re.compile(r"^\s*(?:end\s+)?(?:else\s+)?if\s*\((?P<cond>.*)\)\s*(?:beg
 
 
 def tokenize(code):
-    tokens = []
-    for match in TOKEN.finditer(code):
-        kind = match.lastgroup
-        tokens.append((kind, match.group(), match.start(), match.end()))
-    return tokens
-
-
-def significant(tokens):
-    return [t for t in tokens if t[0] != "space"]
+    """(kind, text, start, end) of every token but white space."""
+    return [(match.lastgroup, match.group(), match.start(), match.end())
+            for match in TOKEN.finditer(code) if match.lastgroup != "space"]
 
 
 def is_operand_end(token):
@@ -154,24 +125,16 @@ def literal_step(text):
     if not match:
         return None
     width_text, signed, base_char, digits = match.groups()
-    base = {"b": 2, "o": 8, "d": 10, "h": 16}[base_char.lower()]
+    base, style = {"b": (2, "b"), "o": (8, "o"), "d": (10, "d"), "h": (16, "x")}[base_char.lower()]
     value = int(digits.replace("_", ""), base)
     width = int(width_text) if width_text else 32
     new_value = value + 1 if value + 1 < (1 << width) else value - 1
-    if base == 2:
-        new_digits = format(new_value, "b")
-    elif base == 8:
-        new_digits = format(new_value, "o")
-    elif base == 16:
-        new_digits = format(new_value, "x")
-    else:
-        new_digits = str(new_value)
-    return f"{width_text}'{signed}{base_char}{new_digits}"
+    return f"{width_text}'{signed}{base_char}{format(new_value, style)}"
 
 
 def sites(code, operator):
     """Every (start, end, replacement) edit of one operator on a code line."""
-    tokens = significant(tokenize(code))
+    tokens = tokenize(code)
     depths = depth_map(tokens)
     casts = cast_widths(tokens)
     edits = []
@@ -206,7 +169,8 @@ def sites(code, operator):
         elif operator == "lt_le" and text == "<=" and round_depth > 0:
             edits.append((start, end, "<"))
         elif operator == "bit_index" and kind == "number" and square_depth == 1:
-            if previous is not None and previous[1] == "[" and following is not None and following[1] == "]":
+            if previous is not None and following is not None and \
+                    previous[1] == "[" and following[1] == "]":
                 value = int(text.replace("_", ""))
                 edits.append((start, end, str(value - 1 if value > 0 else value + 1)))
         elif operator == "bit_and_or" and text in ("&", "|") and is_operand_end(previous):
@@ -217,8 +181,7 @@ def sites(code, operator):
             cond = match.group("cond")
             edits.append((match.start("cond") - 1, match.end("cond") + 1, f"(!({cond}))"))
     if operator == "swap_ternary":
-        for start, end, new in ternary_swap_edits(code, tokens):
-            edits.append((start, end, new))
+        edits += ternary_swap_edits(code, tokens)
     return edits
 
 
@@ -263,11 +226,6 @@ def balanced(text):
         if depth < 0:
             return False
     return depth == 0
-
-
-def apply_edit(code, edit):
-    start, end, new = edit
-    return code[:start] + new + code[end:]
 
 
 # CANDIDATE LINES
@@ -351,7 +309,7 @@ def candidates(path):
             depth += opens - closes
             if re.match(r"if\s*\(\s*!\s*rst_n\w*\s*\)", stripped):
                 reset_level = level
-            elif reset_level is not None and stripped.startswith("end") and level - 1 == reset_level:
+            elif reset_level == level - 1 and stripped.startswith("end"):
                 reset_level = None
             if depth <= 0 and not in_function:
                 depth = None
@@ -377,7 +335,8 @@ def candidates(path):
 
         operators = [op for op in OPERATORS if sites(code, op)]
         if operators:
-            drives_control = target is not None and bool(CONTROL_WORDS & set(re.split(r"[_.]", target)))
+            words = set(re.split(r"[_.]", target)) if target is not None else set()
+            drives_control = bool(CONTROL_WORDS & words)
             condition = procedural and bool(CONDITION.match(stripped))
             kind = "control" if condition or drives_control else "data"
             result.append((number, raw, kind, operators))
@@ -387,29 +346,18 @@ def candidates(path):
 
 
 # RANDOM DRAW
-def random_source(seed, size=1 << 16):
-    # shuf reads its randomness from this file, so a seed gives the same draw
-    # on every machine for the same RTL.
-    data, counter = bytearray(), 0
-    while len(data) < size:
-        data += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
-        counter += 1
-    handle = tempfile.NamedTemporaryFile(delete=False)
-    handle.write(bytes(data))
-    handle.close()
-    return handle.name
-
-
 def shuf(items, seed, count=None):
-    source = random_source(seed)
-    try:
-        command = ["shuf", f"--random-source={source}"]
+    # shuf reads its randomness from a file made from the seed, so a seed gives
+    # the same draw on every machine for the same RTL.
+    blocks = (hashlib.sha256(f"{seed}:{counter}".encode()).digest() for counter in range(2048))
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(b"".join(blocks))
+        source.flush()
+        command = ["shuf", f"--random-source={source.name}"]
         if count is not None:
             command += ["-n", str(count)]
         output = subprocess.run(command, input="\n".join(items) + "\n", capture_output=True,
                                 text=True, check=True).stdout
-    finally:
-        os.unlink(source)
     return [line for line in output.splitlines() if line]
 
 
@@ -476,7 +424,7 @@ def draw(count, existing):
         edits = sites(code, operator)
         labels = [str(i) for i in range(len(edits))]
         edit = edits[int(shuf(labels, f"omr-mutants-{mutant_id}-site", 1)[0])]
-        new = apply_edit(code, edit) + raw[len(code):]
+        new = code[:edit[0]] + edit[2] + code[edit[1]:] + raw[len(code):]
         rows.append({
             "id": mutant_id,
             "draw": draw_number,
@@ -494,109 +442,12 @@ def draw(count, existing):
 
 
 # DOCUMENT
-INTRODUCTION = """Mutants
-=======
-
-Every row of the table below is a deliberate test bug, a one-line fault that the
-named test must notice. A mutant is applied only to a copy of ``rtl/`` under
-``build/mutants/<id>/``. It is never written into the RTL, and no switch of the
-design selects it.
-
-Drawing
--------
-
-We draw the lines with ``scripts/mutants_draw.py``. It collects the logic lines
-of the units in ``rtl/periph`` and ``rtl/matrix`` that hold an operator from the
-list below, and orders them once with ``shuf`` on a fixed random source, so the
-same RTL always gives the same draw. Packages, wrappers, declarations, reset
-branches, assertions and simulation-only code are left out.
-
-- Half of a draw is control logic (conditions, handshakes, pointer, counter and
-  state updates) and half is data logic.
-- No unit gets more than two rows of a kind while other units still have lines.
-- The fault of a line is picked, again with ``shuf``, from the operators that
-  apply to it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Operator
-     - Fault
-   * - ``eq_ne``
-     - ``==`` and ``!=`` swapped
-   * - ``and_or``
-     - ``&&`` and ``||`` swapped
-   * - ``drop_not``
-     - one logical ``!`` removed
-   * - ``add_sub``
-     - binary ``+`` and ``-`` swapped
-   * - ``const_step``
-     - a literal moved by one
-   * - ``lt_le``
-     - ``<`` and ``<=`` swapped, or ``>`` and ``>=``
-   * - ``invert_if``
-     - an ``if`` condition negated
-   * - ``bit_index``
-     - a constant bit select moved to its neighbour
-   * - ``swap_ternary``
-     - the two arms of ``?:`` swapped
-   * - ``bit_and_or``
-     - binary ``&`` and ``|`` swapped
-
-The table ``dv/mutants/mutants.tsv`` is committed before any run, and
-``dv/mutants/mutants_drawn.tsv`` keeps every row as it was drawn, before its
-first run. A row leaves the table only if it does not build or its line is
-really gone. For each row that leaves, a later draw
-(``scripts/mutants_draw.py --add N``) appends one row on a line not drawn
-before, so the table keeps 30 standing rows.
-
-Running
--------
-
-``make mutants`` runs every row through ``scripts/mutants_run.sh``, which also
-takes a list of IDs. It first runs each named test on the unchanged RTL. A row
-whose test is missing, fails there or does not compile the mutated file gets no
-verdict. For every other row the line is replaced in the copy and the test is
-built against the copy through ``OMR_RTL_ROOT``. A line that has moved since the
-draw is followed to the nearest line that still reads as drawn, with all white
-space ignored, so reformatting does not retire a row. A mutant may take twice
-the wall-clock time of its baseline plus 120 s.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Result
-     - Meaning
-   * - killed
-     - The test fails by a check, an assertion or its cycle watchdog.
-   * - survived
-     - The test passes.
-   * - time-out, crash
-     - The test ran out of wall-clock time or stopped without a failing check.
-       This is not a kill.
-   * - build error, line gone
-     - The mutant was not run, and the row must leave the table.
-   * - not run
-     - The test of the row is missing, fails on the unchanged RTL or does not
-       compile the file of the row.
-
-A survivor needs a new directed test that kills it, a proof of equivalence by
-eqy or a waiver. Proofs and waivers are listed in ``dv/mutants/waivers.tsv``
-with the disposition ``equivalent`` or ``waived`` and a reason. The eqy
-configuration of a row is ``formal/equiv/<id>/<id>.eqy``. It is run from the top
-of the tree and reads the mutated copy as its gate. At most two rows are waived.
-The run fails while a row has no verdict, a row must leave the table, or a
-survivor has no proof or waiver.
-
-Results
--------
-
-The result column is written by ``scripts/mutants_run.sh --doc`` from the last
-run of each row.
-
-"""
+def doc_head():
+    """The written part of the document, through the first paragraph under Results."""
+    lines = DOC.read_text().splitlines() if DOC.exists() else []
+    if "Results" not in lines:
+        sys.exit(f"mutants_draw: {DOC.relative_to(ROOT)} has no Results section")
+    return lines[:lines.index("", lines.index("Results") + 3) + 1]
 
 
 def join_ids(ids):
@@ -616,10 +467,11 @@ def render(rows, results):
     def literal(text):
         return "``" + text.replace("``", "` `") + "``"
 
-    out = INTRODUCTION.splitlines()
+    out = doc_head()
     text = []
-    drawn = [line.split("\t")[0] for line in DRAWN.read_text().splitlines()[1:] if line] \
-        if DRAWN.exists() else []
+    drawn = []
+    if DRAWN.exists():
+        drawn = [line.split("\t")[0] for line in DRAWN.read_text().splitlines()[1:] if line]
     standing = {row["id"] for row in rows}
     retired = [mutant_id for mutant_id in drawn if mutant_id not in standing]
     added = [row["id"] for row in rows if int(row["draw"]) > 1]
@@ -680,15 +532,7 @@ def main():
     parser.add_argument("--add", type=int, metavar="N", help="append N rows in a new draw")
     parser.add_argument("--doc", metavar="RESULTS", nargs="?", const="",
                         help="only render doc/mutants.rst, with results from RESULTS")
-    parser.add_argument("--list", action="store_true", help="print the candidate lines")
     args = parser.parse_args()
-
-    if args.list:
-        for folder in SOURCES:
-            for path in sorted((ROOT / folder).glob("*.sv")):
-                for number, raw, kind, operators in candidates(path):
-                    print(f"{path.relative_to(ROOT)}:{number}\t{kind}\t{','.join(operators)}\t{raw.strip()}")
-        return
 
     existing = read_table()
     if args.doc is not None:
