@@ -1,7 +1,7 @@
 OMR_ROOT := $(CURDIR)
 export OMR_ROOT
 
-.PHONY: all lint test test-top elab coverage mutants formal perf synth gate clean
+.PHONY: all lint test test-top elab coverage mutants formal perf synth pnr gate clean
 
 all: lint elab test
 
@@ -32,6 +32,9 @@ perf:
 
 synth:
 	syn/synth.sh
+
+pnr:
+	syn/pnr.sh
 
 gate:
 	status=0; for name in gate_reset gate_upset gate_top; do dv/gate/run.sh $$name || status=1; done; exit $$status

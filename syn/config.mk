@@ -9,12 +9,23 @@ export VERILOG_INCLUDE_DIRS = $(OMR_ROOT)/rtl/include
 export VERILOG_DEFINES = -D OMR_ASAP7_MACROS
 export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 
-# FULL-SIZE PARAMETERS
-# SPAN and LATENCY are the values omr_matrix derives for 48 x 56 cores.
+# UNITS
+# make synth takes the core and the periphery flat at full size. make pnr
+# (OMR_PNR=1) hardens the pixel region, the end-of-column FIFO, the merge node
+# and the trigger manager first and places them as macros in the core and the
+# periphery, and the core as a macro in the 64 x 64 matrix. SPAN and LATENCY
+# are the values omr_matrix derives for 48 x 56 cores.
+OMR_MACROS :=
 ifeq ($(OMR_UNIT),core)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
+ifeq ($(OMR_PNR),1)
+OMR_MACROS := pixel_region
+endif
 else ifeq ($(OMR_UNIT),periphery)
 export VERILOG_TOP_PARAMS = CORE_ROWS 48 CORE_COLS 56 NUM_TAGS 32 MAX_LATENCY 500
+ifeq ($(OMR_PNR),1)
+OMR_MACROS := eoc_fifo merge_node trigger_manager
+endif
 else ifeq ($(OMR_UNIT),column)
 export VERILOG_TOP_PARAMS = CORE_ROWS 48 BUFFER_DEPTH 8 NUM_TAGS 32 SPAN 12
 export SYNTH_BLACKBOXES = omr_core
@@ -22,8 +33,16 @@ else ifeq ($(OMR_UNIT),broadcast)
 export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 12 LATENCY 3
 else ifeq ($(OMR_UNIT),hit_or)
 export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 12
+else ifeq ($(OMR_UNIT),matrix)
+export VERILOG_TOP_PARAMS = CORE_ROWS 8 CORE_COLS 8 BUFFER_DEPTH 8 NUM_TAGS 32
+OMR_MACROS := core
+else ifeq ($(OMR_UNIT),pixel_region)
+export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
+else ifeq ($(OMR_UNIT),trigger_manager)
+export VERILOG_TOP_PARAMS = NUM_TAGS 32 MAX_LATENCY 500
+else ifneq ($(filter $(OMR_UNIT),eoc_fifo merge_node),)
 else
-$(error OMR_UNIT must be core, periphery, column, broadcast or hit_or)
+$(error OMR_UNIT must be core, periphery, column, broadcast, hit_or, matrix, pixel_region, trigger_manager, eoc_fifo or merge_node)
 endif
 
 # SYNTHESIS
@@ -34,11 +53,50 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 export ADDER_MAP_FILE :=
 
 # MACROS AND CORNERS
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# A hardened unit enters its parent through the abstract and the timing
+# models of both corners that the flow wrote for it.
+OMR_MACRO_RESULTS = $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base)
+export OMR_MACRO_CELLS = $(foreach unit,$(OMR_MACROS),omr_$(unit))
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit).lef)
+export ADDITIONAL_GDS = $(foreach dir,$(OMR_MACRO_RESULTS),$(dir)/6_final.gds)
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_WC.lib)
+OMR_BC_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_BC.lib)
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(OMR_BC_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN
+# The core is 390 x 390 um on the 400 um pitch of the matrix, so that 10 um
+# channels between neighbouring cores carry the column bus and the power grid.
+# The periphery is a strip under the 56 columns of the full matrix.
+ifeq ($(OMR_UNIT),core)
+export DIE_AREA = 0 0 390 390
+export CORE_AREA = 4 4 386 386
+else ifeq ($(OMR_UNIT),matrix)
+export DIE_AREA = 0 0 3210 3400
+export CORE_AREA = 5 5 3205 3395
+else ifeq ($(OMR_UNIT),periphery)
+export DIE_AREA = 0 0 22400 200
+export CORE_AREA = 5 5 22395 195
+else
+export CORE_UTILIZATION = 40
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+endif
+ifneq ($(OMR_MACROS),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export MACRO_PLACEMENT_TCL = $(OMR_ROOT)/syn/place_macros.tcl
+export IO_CONSTRAINTS = $(OMR_ROOT)/syn/place_pins.tcl
+export PLACE_DENSITY = 0.50
+endif
+
+# TIMING REPAIR
+export PRE_CTS_TCL = $(OMR_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OMR_ROOT)/syn/repair_buffers.tcl
+export POST_FINAL_REPORT_TCL = $(OMR_ROOT)/syn/signoff_report.tcl

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Table of the layout runs of make pnr: python3 scripts/pnr_report.py BUILD [UNIT ...]"""
+import json
+import pathlib
+import re
+import sys
+
+UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
+         "periphery"]
+CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
+
+
+class Missing(Exception):
+    pass
+
+
+def metric(path, key):
+    try:
+        value = json.loads(path.read_text())[key]
+    except (OSError, ValueError, KeyError) as error:
+        raise Missing(f"{key} in {path.name}: {error}")
+    if not isinstance(value, (int, float)):
+        raise Missing(f"{key} in {path.name} is {value!r}")
+    return value
+
+
+def read_unit(build, unit):
+    logs = build / "logs/asap7" / f"omr_{unit}" / "base"
+    reports = build / "reports/asap7" / f"omr_{unit}" / "base"
+    row = {"unit": unit}
+
+    # ROUTING AND SLACK
+    signoff = reports / "6_signoff.rpt"
+    if not signoff.exists():
+        raise Missing(f"{signoff.name} not written")
+    slack = {}
+    for line in signoff.read_text().splitlines():
+        words = line.split()
+        if words[:2] == ["nets", "routed"] and len(words) == 5:
+            row["routed"], row["nets"] = int(words[2]), int(words[4])
+        elif len(words) == 7 and words[0] == "slack":
+            slack[(words[1], words[2])] = (float(words[4]), float(words[6]))
+        else:
+            raise Missing(f"unparsed line in {signoff.name}: {line!r}")
+    if "nets" not in row:
+        raise Missing(f"no routed-net line in {signoff.name}")
+    for check in CORNER_CHECKS:
+        if check not in slack:
+            raise Missing(f"no {check[0]} {check[1]} slack in {signoff.name}")
+    row["slack"] = slack
+
+    # DESIGN RULES, CELLS AND AREA
+    row["drc"] = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
+    final = logs / "6_report.json"
+    row["cells"] = int(metric(final, "finish__design__instance__count__stdcell"))
+    row["macros"] = int(metric(final, "finish__design__instance__count__macros"))
+    row["area"] = metric(final, "finish__design__instance__area")
+    row["utilization"] = metric(final, "finish__design__instance__utilization")
+
+    # RUN TIME AND MEMORY
+    seconds, peak = 0.0, 0
+    stage_logs = sorted(logs.glob("[1-6]_*.log"))
+    if not stage_logs:
+        raise Missing("no stage logs")
+    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                         r"Peak memory: (\d+)KB")
+    for log in stage_logs:
+        found = pattern.findall(log.read_text(errors="replace"))
+        if not found:
+            raise Missing(f"no elapsed time in {log.name}")
+        for hours, minutes, secs, memory in found:
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak = max(peak, int(memory))
+    row["minutes"] = seconds / 60
+    row["peak_gb"] = peak / 1024 / 1024
+    return row
+
+
+def passes(row):
+    slack = row["slack"]
+    return (row["routed"] == row["nets"] and row["drc"] == 0
+            and slack[("WC", "setup")][0] >= 0 and slack[("BC", "hold")][0] >= 0)
+
+
+def main():
+    build = pathlib.Path(sys.argv[1])
+    units = sys.argv[2:] or UNITS
+    status = 0
+    header = ("unit", "cells", "macros", "area um2", "util %", "routed", "DRC",
+              "WC setup", "WC hold", "BC setup", "BC hold", "min", "GB", "sign-off")
+    print(" | ".join(header))
+    for unit in units:
+        try:
+            row = read_unit(build, unit)
+        except Missing as error:
+            print(f"{unit} | MISSING: {error}")
+            status = 1
+            continue
+        verdict = "PASS" if passes(row) else "FAIL"
+        status |= verdict != "PASS"
+        slacks = [f"{row['slack'][check][0]:.0f} ({row['slack'][check][1]:.0f})"
+                  for check in CORNER_CHECKS]
+        print(" | ".join([unit, str(row["cells"]), str(row["macros"]), f"{row['area']:.0f}",
+                          f"{100 * row['utilization']:.1f}",
+                          f"{row['routed']}/{row['nets']}", str(row["drc"]), *slacks,
+                          f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}", verdict]))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

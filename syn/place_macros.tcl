@@ -1,0 +1,54 @@
+# Hardened units are placed at fixed sites: regions on a 4 x 4 grid in the
+# core, cores at the 400 um pitch of the matrix, end-of-column FIFOs under
+# their columns and merge nodes between the columns they join.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set design $::env(DESIGN_NAME)
+
+proc place_at { inst x y } {
+  global dbu
+  set site_x [expr { round(0.054 * $dbu) }]
+  set site_y [expr { round(0.270 * $dbu) }]
+  set lx [expr { round($x * $dbu / $site_x) * $site_x }]
+  set ly [expr { round($y * $dbu / $site_y) * $site_y }]
+  $inst setOrient R0
+  $inst setLocation $lx $ly
+  $inst setPlacementStatus FIRM
+}
+
+proc size_of { inst } {
+  global dbu
+  set master [$inst getMaster]
+  return [list [expr { [$master getWidth] / double($dbu) }] \
+    [expr { [$master getHeight] / double($dbu) }]]
+}
+
+set placed 0
+foreach inst [$block getInsts] {
+  set name [string map {\\ ""} [$inst getName]]
+  set master [[$inst getMaster] getName]
+  lassign [size_of $inst] width height
+  if { $design eq "omr_core" && $master eq "omr_pixel_region" } {
+    regexp {g_region\[(\d+)\]} $name -> region
+    place_at $inst [expr { 20 + ($region % 4) * 92 }] [expr { 20 + ($region / 4) * 92 }]
+    incr placed
+  } elseif { $design eq "omr_matrix" && $master eq "omr_core" } {
+    regexp {g_column\[(\d+)\].*g_core\[(\d+)\]} $name -> column row
+
+    place_at $inst [expr { 10 + 400 * $column }] [expr { 200 + 400 * (7 - $row) }]
+    incr placed
+  } elseif { $design eq "omr_periphery" && $master eq "omr_eoc_fifo" } {
+    regexp {g_eoc\[(\d+)\]} $name -> column
+    place_at $inst [expr { 400 * $column + 200 - $width / 2 }] [expr { 185 - $height }]
+    incr placed
+  } elseif { $design eq "omr_periphery" && $master eq "omr_merge_node" } {
+    regexp {g_level\[(\d+)\].*g_link\[(\d+)\]} $name -> level link
+    set x [expr { 400 * ((2 * $link + 1) << $level) }]
+    place_at $inst [expr { $x - $width / 2 }] 15
+    incr placed
+  } elseif { $design eq "omr_periphery" && $master eq "omr_trigger_manager" } {
+    place_at $inst [expr { 13400 - $width / 2 }] 15
+    incr placed
+  }
+}
+puts "place_macros: $placed macros placed"

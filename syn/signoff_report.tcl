@@ -1,0 +1,37 @@
+# Routed nets and the worst and total negative slack of each corner, one line
+# each, for the layout report. A figure that cannot be taken is left out,
+# which the report reads as missing.
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# ROUTED NETS
+# A signal net with two or more pins needs wires.
+set nets 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] ne "SIGNAL" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr nets
+  if { [$net getWire] ne "NULL" } {
+    incr routed
+  }
+}
+puts $report "nets routed $routed of $nets"
+
+# SLACK BY CORNER
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {setup max hold min} {
+    if { [catch {
+      set scene [sta::find_scene $corner]
+      set worst [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+      set total [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
+      puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+    } message] } {
+      puts "signoff_report: $corner $check: $message"
+    }
+  }
+}
+close $report
