@@ -15,9 +15,9 @@ mkdir -p "$build"
 status=0
 
 verilator_lint() {
-  local name=$1 top=$2 params=$3
-  if timeout 900 verilator --lint-only -Wall $params --top-module "$top" \
-    "$root/rtl/lint/waivers.vlt" -f "$build/omr_top.f" >"$build/verilator_$name.log" 2>&1; then
+  local name=$1 top=$2 params=$3 list=${4:-$build/omr_top.f} extra=${5:-}
+  if timeout 900 verilator --lint-only -Wall $params $extra --top-module "$top" \
+    "$root/rtl/lint/waivers.vlt" -f "$list" >"$build/verilator_$name.log" 2>&1; then
     echo "lint verilator $name: clean"
   else
     grep -E "^%(Warning|Error)" "$build/verilator_$name.log" | head -n 40
@@ -66,18 +66,10 @@ else
 fi
 
 split_lint() {
-  local name=$1 params=$2
-  if [ -z "$wrapper" ]; then
-    echo "lint verilator $name: FAILED (no core wrapper)"
-    status=1
-    return
-  fi
-  if timeout 900 verilator --lint-only -Wall $params $wrapper --top-module omr_top \
-    "$root/rtl/lint/waivers.vlt" -f "$build/parent.f" >"$build/verilator_$name.log" 2>&1; then
-    echo "lint verilator $name: clean"
+  if [ -n "$wrapper" ]; then
+    verilator_lint "$1" omr_top "$2" "$build/parent.f" "$wrapper"
   else
-    grep -E "^%(Warning|Error)" "$build/verilator_$name.log" | head -n 40
-    echo "lint verilator $name: FAILED"
+    echo "lint verilator $1: FAILED (no core wrapper)"
     status=1
   fi
 }
