@@ -9,6 +9,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/elab
 mkdir -p "$build"
 files=$("$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" | grep -v '^+incdir' | tr '\n' ' ')
+read_slang="read_slang -D SYNTHESIS -I $root/rtl/include"
 status=0
 
 elab() {
@@ -18,7 +19,7 @@ elab() {
     box_args="$box_args --blackboxed-module $box"
   done
   cat >"$build/$name.ys" <<YS
-read_slang -D SYNTHESIS -I $root/rtl/include $params $box_args --top $top $files
+$read_slang $params $box_args --top $top $files
 hierarchy -check -top $top
 proc
 opt_clean
@@ -50,7 +51,7 @@ elab small_top omr_top "$small" "omr_periphery omr_matrix"
 
 # TRIPLICATION SURVIVES OPTIMISATION
 cat >"$build/tmr.ys" <<YS
-read_slang -D SYNTHESIS -I $root/rtl/include --keep-hierarchy -G CORE_COLS=8 --top omr_periphery $files
+$read_slang --keep-hierarchy -G CORE_COLS=8 --top omr_periphery $files
 hierarchy -check -top omr_periphery
 proc
 tee -q -o $build/tmr_regs.txt select -count t:omr_tmr_reg*
