@@ -54,8 +54,8 @@ run_one() {
   [ "$target" != "$line" ] && note=", now line $target"
   indent=$(sed -n "${target}p" "$dir/original.sv")
   indent=${indent%%[![:space:]]*}
-  NEW_LINE="$indent$new" awk -v n="$target" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
-    "$dir/original.sv" >"$dir/$file"
+  NEW_LINE="$indent$new" awk -v n="$target" \
+    'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' "$dir/original.sv" >"$dir/$file"
   diff "$dir/original.sv" "$dir/$file" >"$dir/change.diff"
 
   local start status first
