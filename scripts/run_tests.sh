@@ -11,8 +11,11 @@ mkdir -p "$results"
 known=$(grep -oP '^- Test ``\K[a-z0-9_]+' "$root/doc/known_issues.rst" 2>/dev/null || true)
 # Top-level tests share one build per parameter set. They start first, one
 # test of every set ahead of the rest, so the builds run side by side. The
-# tests at 192 x 224 need longer than CI allows and run in make test-top.
+# long tests at 192 x 224 need longer than CI allows and run in make test-top.
+# A short run at that size stays in make test and starts ahead of every other
+# test, because its build is the longest.
 top_only="top_large top_large_event"
+top_first="top_large_short"
 all_tests=$(cd "$root/dv/tests" && ls -d */ | tr -d /)
 top_order() {
   local name flags seen="" first="" rest=""
@@ -35,7 +38,8 @@ top_order() {
 if [ "${TOP_TESTS:-0}" = 1 ]; then
   tests=${TESTS:-$top_only}
 else
-  top_ci=$(echo "$all_tests" | grep '^top_' | grep -vxF -f <(printf '%s\n' $top_only))
+  top_ci=$(echo "$all_tests" | grep '^top_' | grep -vxF -f <(printf '%s\n' $top_only $top_first))
+  top_ci="$top_first $top_ci"
   tests=${TESTS:-$(top_order $top_ci; echo "$all_tests" | grep -v '^top_')}
 fi
 
