@@ -30,7 +30,9 @@ vflags=""
 # 56-column merge tree then builds in a quarter of the time, and the chip
 # simulates a fifth faster. The start-up code stays at -O0, because its large
 # functions take minutes each at -O1.
-common_flags="--timing --assert -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
+common_flags="--timing --assert -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"
+common_flags="$common_flags -Wno-fatal -Wno-lint -Wno-style"
+common_flags="$common_flags --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
 # The core library is built without coverage, because counts read back from
 # a Verilator library come out as garbage. Its files are covered by the tests
@@ -45,7 +47,8 @@ fi
 lists=$(mktemp)
 "$root/scripts/flatten_list.sh" "$rtl_list" >"$lists.rtl"
 "$root/scripts/flatten_list.sh" "$dir/files.f" >"$lists.files"
-key=$( (cat "$lists.rtl" "$lists.files"; echo "$top $vflags $common_flags ${common_key:-}") | sha1sum | cut -c1-16)
+key=$( (cat "$lists.rtl" "$lists.files"; echo "$top $vflags $common_flags ${common_key:-}") |
+  sha1sum | cut -c1-16)
 if [ -n "${OMR_TEST_BUILD:-}" ]; then
   build=$OMR_TEST_BUILD
   objects=$build/obj
@@ -60,7 +63,8 @@ rm -f "$lists"
 
 # The stamp holds a hash of every source, so a shared build is redone
 # whenever a file changes.
-sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h; grep -h '^+incdir+' "$build/rtl.f" "$build/files.f" |
+sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h
+  grep -h '^+incdir+' "$build/rtl.f" "$build/files.f" |
   sed 's/^+incdir+//' | while read -r include; do ls "$include"/*.svh 2>/dev/null; done) | sort -u)
 stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
 jobs=${OMR_BUILD_JOBS:-$(nproc)}
@@ -75,7 +79,8 @@ if [ -f "$dir/core_library" ]; then
   core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
   grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/rtl.f" >"$build/core.f"
   grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
-  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh; echo "$depth $library_flags") | sha1sum | cut -c1-16)
+  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh
+    echo "$depth $library_flags") | sha1sum | cut -c1-16)
   core_objects=$root/build/objects/omr_core-$core_key
   [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
   mkdir -p "$core_objects"
@@ -83,7 +88,8 @@ if [ -f "$dir/core_library" ]; then
     flock 8
     if [ ! -f "$core_objects/libomr_core.a" ]; then
       verilator --cc --build --lib-create omr_core --top-module omr_core -GBUFFER_DEPTH="$depth" \
-        $library_flags -j "$jobs" --Mdir "$core_objects" -f "$build/core.f" >"$build/core_build.log" 2>&1 || {
+        $library_flags -j "$jobs" --Mdir "$core_objects" -f "$build/core.f" \
+        >"$build/core_build.log" 2>&1 || {
         tail -n 40 "$build/core_build.log"
         rm -f "$core_objects/libomr_core.a"
         echo "BUILD FAILED: $name (core library)"
@@ -122,10 +128,12 @@ build_seconds=$((SECONDS - build_start))
 cd "$build"
 rm -f coverage.dat
 run_start=$SECONDS
-timeout "$wall_limit" "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" $run_flags $args 2>&1 | tee "$build/run.log"
+timeout "$wall_limit" "$objects/V$top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  $run_flags $args 2>&1 | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 echo "seconds: build $build_seconds, run $((SECONDS - run_start))"
-if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" || ! grep -q "^TEST PASSED" "$build/run.log"; then
+if [ "$status" -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$build/run.log" ||
+  ! grep -q "^TEST PASSED" "$build/run.log"; then
   echo "TEST FAILED: $name"
   exit 1
 fi
