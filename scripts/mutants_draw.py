@@ -41,6 +41,11 @@ UNITS = {
     "omr_edge_or": ("matrix", "matrix"),
 }
 
+
+def unit_test(stem):
+    return UNITS.get(stem, (stem.removeprefix("omr_"),) * 2)
+
+
 OPERATORS = ["eq_ne", "and_or", "drop_not", "add_sub", "const_step", "lt_le", "invert_if",
              "bit_index", "swap_ternary", "bit_and_or"]
 
@@ -361,10 +366,10 @@ def shuf(items, seed, count=None):
     return [line for line in output.splitlines() if line]
 
 
-def read_table():
-    if not TABLE.exists():
+def read_tsv(path):
+    if not path.exists():
         return []
-    lines = TABLE.read_text().splitlines()
+    lines = path.read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line]
 
@@ -404,7 +409,7 @@ def draw(count, existing):
     for cap in (UNIT_CAP, count):
         for key in order:
             relative, stem, number, raw, kind, operators = pool[key]
-            unit = UNITS.get(stem, (stem.removeprefix("omr_"),) * 2)[0]
+            unit = unit_test(stem)[0]
             if key in picked or quota[kind] == 0 or per_unit.get((unit, kind), 0) >= cap:
                 continue
             picked.append(key)
@@ -417,7 +422,7 @@ def draw(count, existing):
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     for key in sorted(picked, key=lambda k: (pool[k][0], pool[k][2])):
         relative, stem, number, raw, kind, operators = pool[key]
-        unit, test = UNITS.get(stem, (stem.removeprefix("omr_"),) * 2)
+        unit, test = unit_test(stem)
         mutant_id = f"M{next_id:02d}"
         operator = shuf(operators, f"omr-mutants-{mutant_id}-operator", 1)[0]
         code, _ = strip_comment(raw, False)
@@ -455,23 +460,14 @@ def join_ids(ids):
 
 
 def render(rows, results):
-    waivers = {}
-    if WAIVERS.exists():
-        lines = WAIVERS.read_text().splitlines()
-        header = lines[0].split("\t")
-        for line in lines[1:]:
-            if line:
-                row = dict(zip(header, line.split("\t")))
-                waivers[row["id"]] = row
+    waivers = {row["id"]: row for row in read_tsv(WAIVERS)}
 
     def literal(text):
         return "``" + text.replace("``", "` `") + "``"
 
     out = doc_head()
     text = []
-    drawn = []
-    if DRAWN.exists():
-        drawn = [line.split("\t")[0] for line in DRAWN.read_text().splitlines()[1:] if line]
+    drawn = [row["id"] for row in read_tsv(DRAWN)]
     standing = {row["id"] for row in rows}
     retired = [mutant_id for mutant_id in drawn if mutant_id not in standing]
     added = [row["id"] for row in rows if int(row["draw"]) > 1]
@@ -488,10 +484,7 @@ def render(rows, results):
         joined = re.sub(r"``[^`]*``", lambda m: m.group().replace(" ", "\0"), " ".join(text))
         out += [line.replace("\0", " ") for line in textwrap.wrap(joined, 80)]
         out.append("")
-    out.append(".. list-table::")
-    out.append("   :header-rows: 1")
-    out.append("   :widths: 5 10 7 18 9 31 10 10")
-    out.append("")
+    out += [".. list-table::", "   :header-rows: 1", "   :widths: 5 10 7 18 9 31 10 10", ""]
     for title in ["ID", "Unit", "Kind", "Line", "Operator", "Change", "Test", "Result"]:
         out.append(f"   {'*' if title == 'ID' else ' '} - {title}")
     for row in rows:
@@ -499,16 +492,10 @@ def render(rows, results):
         waiver = waivers.get(row["id"])
         if waiver and result.startswith("survived"):
             result = f"{waiver['disposition']}: {waiver['reason']}"
-        out.append(f"   * - {row['id']}")
-        out.append(f"     - {row['unit']}")
-        out.append(f"     - {row['kind']}")
-        out.append(f"     - ``{Path(row['file']).name}:{row['line']}``")
-        out.append(f"     - {row['operator']}")
-        out.append(f"     - {literal(row['old'])}")
-        out.append("")
-        out.append(f"       {literal(row['new'])}")
-        out.append(f"     - {row['test']}")
-        out.append(f"     - {result}")
+        out += [f"   * - {row['id']}", f"     - {row['unit']}", f"     - {row['kind']}",
+                f"     - ``{Path(row['file']).name}:{row['line']}``", f"     - {row['operator']}",
+                f"     - {literal(row['old'])}", "", f"       {literal(row['new'])}",
+                f"     - {row['test']}", f"     - {result}"]
     DOC.write_text("\n".join(out) + "\n")
 
 
@@ -534,7 +521,7 @@ def main():
                         help="only render doc/mutants.rst, with results from RESULTS")
     args = parser.parse_args()
 
-    existing = read_table()
+    existing = read_tsv(TABLE)
     if args.doc is not None:
         render(existing, read_results(args.doc))
         return
