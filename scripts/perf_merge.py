@@ -22,6 +22,10 @@ LAYOUTS = {
     "latency_ns": ("tagged", [("p50", "histogram"), ("p999", "histogram"),
                               ("max", "histogram")]),
     "column_stalls": ("keyed", [("column_stalls", "sum")]),
+    "overflow": ("tagged", [("lost", "sum"), ("drain_busy", "sum"), ("found", "sum"),
+                            ("readout_lost", "sum"), ("cut", "sum")]),
+    "region_loss": ("tagged", [("edges", "sum"), ("chip", "sum"), ("drain_busy", "sum"),
+                               ("expired", "sum"), ("mismatches", "sum"), ("unmatched", "sum")]),
     "column_model": ("tagged", [("delay", "same"), ("tokens", "sum"), ("late", "sum"),
                                 ("latest", "max")]),
     "link": ("tagged", [("rate_milli", "same"), ("triggers", "sum"), ("events", "sum"),
@@ -33,7 +37,7 @@ COLUMN_TOKEN = [("records", "key"), ("tokens", "sum"), ("mean", "weighted"), ("m
                 ("first_mean", "weighted")]
 REQUIRED = {
     "top": ["top", "hits", "inefficiency", "flags", "payload", "latency_ns", "latency_hist",
-            "column_stalls", "column_model"],
+            "column_stalls", "overflow", "region_loss", "column_model"],
     "link": ["link", "records", "payload", "latency_ns", "latency_hist"],
 }
 PAYLOAD = re.compile(r"^perf payload (\S+) of four-lane capacity \((\d+) blocks in (\d+) slots\)$")

@@ -69,6 +69,8 @@ module tb_perf_top;
     int hits;
     pixel_mask_t masks[int];  // by region key
     logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tots[int];
+    pixel_mask_t overflow[int];  // hits whose entry found the region buffer full
+    pixel_mask_t busy[int];  // of those, lost while a triggered entry waited for its read
   endclass
 
   // Every hit the sensor model puts in a triggered crossing is looked up in
@@ -80,6 +82,11 @@ module tb_perf_top;
     longint lost_untagged;
     longint extra;
     longint wrong_tot;
+    longint overflow_lost;
+    longint overflow_busy;
+    longint overflow_found;  // predicted lost by the buffer rule, but read out
+    longint readout_lost;
+    longint cut;  // missing from an event flagged as truncated
 
     virtual function void close_event(logic [63:0] payload);
       evt_trailer_t trailer;
@@ -144,9 +151,19 @@ module tb_perf_top;
 
       // HITS NOT READ
       hits += item.hits;
+      foreach (item.overflow[key]) begin
+        overflow_found += $countones(item.overflow[key] & ~item.masks[key]);
+      end
       foreach (item.masks[key]) begin
+        pixel_mask_t overflow = item.overflow.exists(key) ? item.overflow[key] : '0;
+        pixel_mask_t busy = item.busy.exists(key) ? item.busy[key] : '0;
+        int others = $countones(item.masks[key] & ~overflow);
         if (current.header.empty) lost_untagged += $countones(item.masks[key]);
         else lost_tagged += $countones(item.masks[key]);
+        overflow_lost += $countones(item.masks[key] & overflow);
+        overflow_busy += $countones(item.masks[key] & busy);
+        if (trailer.truncated && !current.header.empty) cut += others;
+        else readout_lost += others;
       end
       events_done++;
     endfunction
@@ -168,24 +185,118 @@ module tb_perf_top;
   function automatic void sensor_step(int n);
     pulse_t edges[$];
     int ends[$];
+    int touched[$];
     field.step(n, edges, ends);
     foreach (ends[index]) discriminator[ends[index]/PIXEL_COLS][ends[index]%PIXEL_COLS] = 1'b0;
     foreach (edges[index]) begin
       int row = edges[index].pixel / PIXEL_COLS;
       int col = edges[index].pixel % PIXEL_COLS;
+      int key = region_key(row, col);
       discriminator[row][col] = 1'b1;
-      book.add(n, region_key(row, col), 2 * (row % 2) + (col % 2), edges[index].length);
+      if (book.get(n, key).edges == 0) touched.push_back(key);
+      book.add(n, key, 2 * (row % 2) + (col % 2), edges[index].length);
     end
+    foreach (touched[index]) allocate(n, touched[index]);
     book.forget_before(n - int'(HOLD) - 8);
+    forget_entries(n - int'(HOLD) - 8);
+  endfunction
+
+  // REGION BUFFERS
+  // The buffer rule of tb_perf_buffer, run on the hits the bench puts on
+  // every pixel. An entry of a triggered crossing is held from its trigger
+  // broadcast until its record crosses the column interface. Its losses are
+  // held against the lost-hit counts that the chip gives per column.
+  localparam int unsigned REGIONS = CORE_COLS * REGIONS_PER_COLUMN;
+  localparam int unsigned LOSS_LAG = (CORE_ROWS + 19) / 8 + 1;  // crossings from edge to count
+  localparam int NEVER = 32'h7fff_ffff;
+
+  typedef struct {
+    int crossing;
+    int free_at;  // first crossing in which the place is free again
+    int tag;  // tag of its trigger, -1 before the broadcast
+  } buffer_entry_t;
+
+  buffer_entry_t entries[REGIONS][$];
+  bit allocated[int][int];  // crossing, region
+  bit drain_busy[int][int];  // refused while a triggered entry waited for its read
+  longint model_lost[CORE_COLS];  // leading edges refused, summed since reset
+  longint chip_lost[CORE_COLS];
+  longint model_history[LOSS_LAG+1][CORE_COLS];
+  longint lost_edges = 0;
+  longint busy_edges = 0;
+  longint expired_edges = 0;  // the waiting entry was past its expiry
+  longint loss_mismatches = 0;
+
+  function automatic bit has_entry(int n, int key);
+    return allocated.exists(n) && allocated[n].exists(key);
+  endfunction
+
+  function automatic void allocate(int n, int key);
+    region_edges_t current = book.get(n, key);
+    buffer_entry_t entry;
+    int longest = 1;
+    bit waiting = 0;
+    bit expired = 0;
+    buffer_entry_t held[$];
+    foreach (entries[key][index]) begin
+      if (entries[key][index].free_at > n) held.push_back(entries[key][index]);
+    end
+    entries[key] = held;
+    if (entries[key].size() >= int'(BUFFER_DEPTH)) begin
+      int edges = $countones(current.edges);
+      foreach (entries[key][index]) begin
+        if (entries[key][index].tag < 0) continue;
+        waiting = 1;
+        if (entries[key][index].crossing + int'(HOLD) <= n) expired = 1;
+      end
+      model_lost[key/REGIONS_PER_COLUMN] += edges;
+      lost_edges += edges;
+      if (waiting) begin
+        busy_edges += edges;
+        drain_busy[n][key] = 1'b1;
+      end
+      if (expired) expired_edges += edges;
+      return;
+    end
+    for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
+      if (current.edges[pixel] && int'(current.tot[pixel]) > longest) longest = current.tot[pixel];
+    end
+    entry.crossing = n;
+    entry.tag = -1;
+    if (book.member(n, key) == "S" && has_entry(n - 1, key)) entry.free_at = n + 1 + longest;
+    else entry.free_at = n + int'(HOLD);
+    entries[key].push_back(entry);
+    allocated[n][key] = 1'b1;
+  endfunction
+
+  function automatic void forget_entries(int n);
+    int oldest;
+    while (allocated.first(oldest) && oldest < n) allocated.delete(oldest);
+    while (drain_busy.first(oldest) && oldest < n) drain_busy.delete(oldest);
+  endfunction
+
+  // The chip reports a lost edge a few clocks after its crossing, never before.
+  function automatic void check_losses(int n);
+    for (int column = 0; column < CORE_COLS; column++) begin
+      if (chip_lost[column] > model_lost[column]) loss_mismatches++;
+      else if (n >= int'(LOSS_LAG) &&
+               chip_lost[column] < model_history[(n-LOSS_LAG)%(LOSS_LAG+1)][column])
+        loss_mismatches++;
+    end
   endfunction
 
   // Pixels of crossing n after time-walk association, from the sensor model.
+  // Hits move back only into an entry the buffer took, so the follower of a
+  // refused entry keeps them.
   function automatic void expect_hits(top_event item, int n);
     if (!book.crossings.exists(n)) return;
     foreach (book.crossings[n][region]) begin
-      pixel_mask_t mask = book.expected(n, region);
+      region_edges_t earlier = book.get(n - 1, region);
       region_edges_t current = book.get(n, region);
       region_edges_t later = book.get(n + 1, region);
+      pixel_mask_t moved_out = (earlier.over != 0 && has_entry(n - 1, region)) ? current.under : '0;
+      pixel_mask_t moved_in = (current.over != 0) ? later.under : '0;
+      pixel_mask_t mask = (current.edges & ~moved_out) | moved_in;
       logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot = '0;
       if (mask == 0) continue;
       for (int pixel = 0; pixel < PIXELS_PER_REGION; pixel++) begin
@@ -194,6 +305,14 @@ module tb_perf_top;
       item.masks[region] = mask;
       item.tots[region]  = tot;
       item.hits += $countones(mask);
+      if (!has_entry(n, region)) begin
+        item.overflow[region] = mask;
+        if (drain_busy.exists(n) && drain_busy[n].exists(region)) item.busy[region] = mask;
+      end else if (moved_in != 0 && !has_entry(n + 1, region)) begin
+        item.overflow[region] = moved_in;
+        if (drain_busy.exists(n + 1) && drain_busy[n+1].exists(region))
+          item.busy[region] = moved_in;
+      end
     end
   endfunction
 
@@ -253,7 +372,11 @@ module tb_perf_top;
         phase++;
       end
       bx_clk_before = bx_clk;
-      if (crossing >= 0 && phase == 0) sensor_step(crossing);
+      if (crossing >= 0 && phase == 0) begin
+        check_losses(crossing);
+        sensor_step(crossing);
+        model_history[crossing%(LOSS_LAG+1)] = model_lost;
+      end
       if (crossing >= 0 && phase == 1) begin
         if (nibble_index == 0) begin
           frame_now = (crossing < int'(SYNC_FRAMES * 4)) ? {SYM_SYNC, SYM_SYNC_DATA} :
@@ -337,6 +460,65 @@ module tb_perf_top;
     end
   end
 
+  // TRIGGERS AND READS SEEN BY THE REGION BUFFERS
+  // A broadcast names its crossing by stamp. The stamp offset is taken from
+  // the first broadcast, and each later one must match a later event.
+  int next_broadcast = 0;
+  int stamp_offset = -1;
+  longint unmatched_broadcasts = 0;
+
+  function automatic int stamp_distance(int n, int stamp);
+    return ((n - stamp) % (1 << STAMP_W) + (1 << STAMP_W)) % (1 << STAMP_W);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int column = 0; column < CORE_COLS; column++) begin
+        chip_lost[column] += u_dut.col_lost[column];
+      end
+      if (u_dut.bcast.trig_valid && !trig_before) begin
+        automatic int stamp = int'(u_dut.bcast.trig_stamp);
+        automatic int tag = int'(u_dut.bcast.trig_tag);
+        automatic int first = next_broadcast;
+        if (stamp_offset < 0 && next_broadcast < all_events.size())
+          stamp_offset = stamp_distance(all_events[next_broadcast].crossing, stamp);
+        while (next_broadcast < all_events.size() && next_broadcast < first + 8 &&
+               stamp_distance(all_events[next_broadcast].crossing, stamp) != stamp_offset)
+          next_broadcast++;
+        if (next_broadcast >= all_events.size() || next_broadcast >= first + 8) begin
+          unmatched_broadcasts++;
+          next_broadcast = first;
+        end else begin
+          automatic int triggered = all_events[next_broadcast].crossing;
+          if (allocated.exists(triggered)) begin
+            foreach (allocated[triggered][key]) begin
+              foreach (entries[key][index]) begin
+                if (entries[key][index].crossing == triggered &&
+                    entries[key][index].free_at > crossing) begin
+                  entries[key][index].tag = tag;
+                  entries[key][index].free_at = NEVER;
+                end
+              end
+            end
+          end
+          next_broadcast++;
+        end
+      end
+      for (int column = 0; column < CORE_COLS; column++) begin
+        if (u_dut.col_valid[column] && u_dut.col_ready[column] && !u_dut.col_word[column].token)
+        begin
+          automatic col_word_t word = u_dut.col_word[column];
+          automatic int key = (column * int'(CORE_ROWS) + int'(word.core_row)) * REGIONS_PER_CORE +
+              int'(word.region);
+          foreach (entries[key][index]) begin
+            if (entries[key][index].tag == int'(word.tag) && entries[key][index].free_at == NEVER)
+              entries[key][index].free_at = crossing;
+          end
+        end
+      end
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (cycle > longint'(FIRST_TRIGGERED + LATENCY + triggers_wanted * TRIGGER_ODDS * 2 + 20_000) *
@@ -356,6 +538,7 @@ module tb_perf_top;
     real fraction;
     real inefficiency;
     longint lost;
+    longint chip_total = 0;
 
     void'($value$plusargs("triggers=%d", triggers_wanted));
     void'($value$plusargs("rate_milli=%d", rate_milli));
@@ -394,6 +577,7 @@ module tb_perf_top;
       end
     end
     scoreboard.finish();
+    foreach (chip_lost[column]) chip_total += chip_lost[column];
 
     // LOAD BETWEEN THE FIRST TRIGGER AND THE LAST TRAILER
     first_slot = (all_events[0].arrival * 32 + 65) / 66;
@@ -422,6 +606,12 @@ module tb_perf_top;
              percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
     $display("perf latency_hist%s", histogram(latency_ns));
     $display("perf column_stalls %0d", column_stalls);
+    $write("perf overflow lost %0d drain_busy %0d found %0d", scoreboard.overflow_lost,
+           scoreboard.overflow_busy, scoreboard.overflow_found);
+    $display(" readout_lost %0d cut %0d", scoreboard.readout_lost, scoreboard.cut);
+    $write("perf region_loss edges %0d chip %0d drain_busy %0d expired %0d", lost_edges,
+           chip_total, busy_edges, expired_edges);
+    $display(" mismatches %0d unmatched %0d", loss_mismatches, unmatched_broadcasts);
     if (model_tokens != 0) begin
       $display("perf column_model delay %0d tokens %0d late %0d latest %0d", MODEL_DELAY,
                model_tokens, model_late, model_latest);
