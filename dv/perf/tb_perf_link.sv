@@ -330,7 +330,8 @@ module tb_perf_link;
       block_t block;
       block = link.merged[index];
       scoreboard.take_block(block);
-      if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size()) begin
+      if (block.control && block.payload[63:56] == BLK_TRAILER && trailers < all_events.size())
+      begin
         int trailer_slot;
         int sent_crossing;
         trailer_slot  = int'(link.slot_of_merged[index]);
