@@ -4,6 +4,7 @@ ${OMR_ROOT}/rtl/pkg/omr_symbols_pkg.sv
 ${OMR_ROOT}/rtl/wrap/omr_tmr_copy.sv
 ${OMR_ROOT}/rtl/wrap/omr_tmr_reg.sv
 ${OMR_ROOT}/rtl/wrap/omr_bcast_reg.sv
+${OMR_ROOT}/rtl/wrap/omr_bcast_delay.sv
 ${OMR_ROOT}/rtl/wrap/omr_reset_sync.sv
 ${OMR_ROOT}/rtl/wrap/omr_bit_sync.sv
 ${OMR_ROOT}/rtl/wrap/omr_ram_1r1w.sv

@@ -88,28 +88,15 @@ module omr_broadcast
     logic pad_seu;
     logic station_seu;
 
-    if (PAD == 0) begin : g_direct
-      assign foot_o[column] = view;
-      assign pad_seu = 1'b0;
-    end else begin : g_pad
-      bcast_t [  PAD:0] pad;  // pad[0] is the view, pad[PAD] the foot
-      logic   [PAD-1:0] stage_seu;
-
-      assign pad[0] = view;
-
-      for (genvar stage = 0; stage < PAD; stage++) begin : g_stage
-        omr_bcast_reg u_pad (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .d_i        (pad[stage]),
-            .q_o        (pad[stage+1]),
-            .corrected_o(stage_seu[stage])
-        );
-      end
-
-      assign foot_o[column] = pad[PAD];
-      assign pad_seu = |stage_seu;
-    end
+    omr_bcast_delay #(
+        .STAGES(PAD)
+    ) u_pad (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .d_i        (view),
+        .q_o        (foot_o[column]),
+        .corrected_o(pad_seu)
+    );
 
     // A station reports with the first column it serves.
     if (DISTANCE == GROUP * SPAN) begin : g_station_seu

@@ -70,28 +70,15 @@ module omr_column
     );
 
     // Segments nearer the periphery wait for the topmost one.
-    if (DELAY == 0) begin : g_direct
-      assign tap[segment] = station_q[segment];
-      assign delay_seu = 1'b0;
-    end else begin : g_equalize
-      bcast_t [  DELAY:0] delay;  // delay[0] is the station, delay[DELAY] the tap
-      logic   [DELAY-1:0] stage_seu;
-
-      assign delay[0] = station_q[segment];
-
-      for (genvar stage = 0; stage < DELAY; stage++) begin : g_stage
-        omr_bcast_reg u_delay (
-            .clk_i      (clk_i),
-            .rst_ni     (rst_ni),
-            .d_i        (delay[stage]),
-            .q_o        (delay[stage+1]),
-            .corrected_o(stage_seu[stage])
-        );
-      end
-
-      assign tap[segment] = delay[DELAY];
-      assign delay_seu = |stage_seu;
-    end
+    omr_bcast_delay #(
+        .STAGES(DELAY)
+    ) u_delay (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .d_i        (station_q[segment]),
+        .q_o        (tap[segment]),
+        .corrected_o(delay_seu)
+    );
 
     assign spine_seu[segment] = station_seu || delay_seu;
   end

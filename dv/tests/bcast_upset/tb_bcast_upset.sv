@@ -185,7 +185,7 @@ module tb_bcast_upset;
     localparam int unsigned PAD = LATENCY - group_of(column) - 1;
     for (genvar stage = 0; stage < PAD; stage++) begin : g_stage
       `FLIP_HOOK(PAD_BASE + column * LATENCY + stage,
-                 u_spine.g_column[column].g_pad.g_stage[stage].u_pad.u_timing, group_of(column),
+                 u_spine.g_column[column].u_pad.g_stage[stage].u_stage.u_timing, group_of(column),
                  $sformatf("pad %0d of column %0d", stage, column))
     end
   end

@@ -145,8 +145,8 @@ module tb_column_bcast_upset;
 
     for (genvar stage = 0; stage < DELAY; stage++) begin : g_stage
       `FLIP_HOOK(segment * ROW_HOPS + 1 + stage,
-                 u_column.g_segment[segment].g_equalize.g_stage[stage].u_delay.u_timing,
-                 1 + segment, $sformatf("delay %0d of segment %0d", stage, segment))
+                 u_column.g_segment[segment].u_delay.g_stage[stage].u_stage.u_timing, 1 + segment,
+                 $sformatf("delay %0d of segment %0d", stage, segment))
     end
   end
 

@@ -23,7 +23,6 @@
   localparam int SEU_SETTLE = 60;  // clocks from a flip to its readback
   localparam int SEU_HEAD_POINTER_W = $clog2(NUM_TAGS) + 1;
   localparam int SEU_HEAD_READ = TOKEN_DELAY - 1;
-  localparam int SEU_SPINE_PADS[12] = '{0, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 14};  // 2 * column + stage
 
   seu_site_e seu_site;
   bit seu_armed;
@@ -160,55 +159,74 @@
       else if (seu_armed && seu_site == SEU_RELEASE_TAG && u_dut.u_periphery.u_event_builder.u_release_tmr.u_copy_c.value_q[TAG_W])
         `OMR_SEU_FLIP(u_dut.u_periphery.u_event_builder.u_release_tmr, seu_bit)
     end
+  end
 
-    // broadcast spine
+  // BROADCAST SPINE
+  // The geometry is derived here as omr_matrix derives it: the smallest
+  // register spacing at which the edge and column hops fit in the broadcast
+  // latency, less the register in every core. A station is numbered
+  // side * SEU_COL_HOPS + hop and a pad register column * SEU_EDGE_LATENCY + stage.
+  function automatic int seu_spine_span();
+    for (int span = 1; span < CORE_ROWS + CORE_COLS; span++)
+      if ((CORE_COLS - CORE_COLS / 2 + span - 1) / span + (CORE_ROWS + span - 1) / span < BCAST_LATENCY) return span;
+    return CORE_ROWS + CORE_COLS;
+  endfunction
+
+  localparam int SEU_SPAN = seu_spine_span();
+  localparam int SEU_LEFT_COLS = CORE_COLS / 2;
+  localparam int SEU_COL_HOPS = (CORE_COLS - SEU_LEFT_COLS + SEU_SPAN - 1) / SEU_SPAN;
+  localparam int SEU_EDGE_LATENCY = BCAST_LATENCY - 1 - (CORE_ROWS + SEU_SPAN - 1) / SEU_SPAN;
+
+  function automatic int seu_side_hops(int side);
+    return ((side == 0 ? SEU_LEFT_COLS : CORE_COLS - SEU_LEFT_COLS) + SEU_SPAN - 1) / SEU_SPAN;
+  endfunction
+
+  function automatic int seu_pad_stages(int column);
+    int distance = (column < SEU_LEFT_COLS) ? SEU_LEFT_COLS - 1 - column : column - SEU_LEFT_COLS;
+    return SEU_EDGE_LATENCY - 1 - distance / SEU_SPAN;
+  endfunction
+
 `define OMR_SEU_STATION(side, hop) u_dut.u_matrix.u_broadcast.g_side[side].g_hop[hop].g_station.u_station.u_timing
-`define OMR_SEU_PAD(column, stage) u_dut.u_matrix.u_broadcast.g_column[column].g_pad.g_stage[stage].u_pad.u_timing
-    initial seu_spine_width = $bits(`OMR_SEU_STATION(0, 0).q_o);
-    always @(posedge clk) if (u_dut.u_periphery.bcast_o.trig_valid) seu_launch_clock = clocks;
+`define OMR_SEU_PAD(column, stage) u_dut.u_matrix.u_broadcast.g_column[column].u_pad.g_stage[stage].u_stage.u_timing
+  initial seu_spine_width = $bits(`OMR_SEU_STATION(0, 0).q_o);
+  always @(posedge clk) if (u_dut.u_periphery.bcast_o.trig_valid) seu_launch_clock = clocks;
 
-    // The flip lands a set number of clocks after a trigger launch, so that
-    // some flips meet the trigger in the register. The voted output must
-    // hold its value through the flip, and the copies agree one clock later.
+  // The flip lands a set number of clocks after a trigger launch, so that
+  // some flips meet the trigger in the register. The voted output must
+  // hold its value through the flip, and the copies agree one clock later.
 `define OMR_SEU_SPINE(kind, number, site) \
-    always @(negedge clk) begin \
-      if (seu_spine_settle && seu_site == kind && seu_unit == number) begin \
-        omr_log::check(site.u_copy_a.value_q == site.u_copy_b.value_q && site.u_copy_b.value_q == site.u_copy_c.value_q, \
-                       $sformatf("seu: %s copies still differ a clock after the flip", seu_label)); \
-        seu_spine_settle = 0; \
-      end \
-      if (seu_armed && seu_site == kind && seu_unit == number && clocks == seu_launch_clock + seu_spine_delay) begin \
-        seu_spine_value = 64'(site.q_o); \
-        if (seu_spine_two) `OMR_SEU_FLIP_TWO(site, seu_bit) \
-        else `OMR_SEU_FLIP(site, seu_bit) \
-        seu_spine_check = 1; \
-      end \
+  always @(negedge clk) begin \
+    if (seu_spine_settle && seu_site == kind && seu_unit == number) begin \
+      omr_log::check(site.u_copy_a.value_q == site.u_copy_b.value_q && site.u_copy_b.value_q == site.u_copy_c.value_q, \
+                     $sformatf("seu: %s copies still differ a clock after the flip", seu_label)); \
+      seu_spine_settle = 0; \
     end \
-    always @(posedge clk) begin \
-      if (seu_spine_check && seu_site == kind && seu_unit == number) begin \
-        omr_log::check(64'(site.q_o) == seu_spine_value, \
-                       $sformatf("seu: %s not masked, voted %h, expected %h", seu_label, site.q_o, seu_spine_value)); \
-        seu_spine_check = 0; \
-        seu_spine_settle = 1; \
-      end \
-    end
+    if (seu_armed && seu_site == kind && seu_unit == number && clocks == seu_launch_clock + seu_spine_delay) begin \
+      seu_spine_value = 64'(site.q_o); \
+      if (seu_spine_two) `OMR_SEU_FLIP_TWO(site, seu_bit) \
+      else `OMR_SEU_FLIP(site, seu_bit) \
+      seu_spine_check = 1; \
+    end \
+  end \
+  always @(posedge clk) begin \
+    if (seu_spine_check && seu_site == kind && seu_unit == number) begin \
+      omr_log::check(64'(site.q_o) == seu_spine_value, \
+                     $sformatf("seu: %s not masked, voted %h, expected %h", seu_label, site.q_o, seu_spine_value)); \
+      seu_spine_check = 0; \
+      seu_spine_settle = 1; \
+    end \
+  end
 
-    `OMR_SEU_SPINE(SEU_SPINE_STATION, 0, `OMR_SEU_STATION(0, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_STATION, 1, `OMR_SEU_STATION(0, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_STATION, 2, `OMR_SEU_STATION(1, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_STATION, 3, `OMR_SEU_STATION(1, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 0, `OMR_SEU_PAD(0, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 2, `OMR_SEU_PAD(1, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 4, `OMR_SEU_PAD(2, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 5, `OMR_SEU_PAD(2, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 6, `OMR_SEU_PAD(3, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 7, `OMR_SEU_PAD(3, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 8, `OMR_SEU_PAD(4, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 9, `OMR_SEU_PAD(4, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 10, `OMR_SEU_PAD(5, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 11, `OMR_SEU_PAD(5, 1))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 12, `OMR_SEU_PAD(6, 0))
-    `OMR_SEU_SPINE(SEU_SPINE_PAD, 14, `OMR_SEU_PAD(7, 0))
+  for (genvar side = 0; side < 2; side++) begin : g_seu_station
+    for (genvar hop = 0; hop < seu_side_hops(side); hop++) begin : g_hop
+      `OMR_SEU_SPINE(SEU_SPINE_STATION, side * SEU_COL_HOPS + hop, `OMR_SEU_STATION(side, hop))
+    end
+  end
+
+  for (genvar column = 0; column < CORE_COLS; column++) begin : g_seu_pad
+    for (genvar stage = 0; stage < seu_pad_stages(column); stage++) begin : g_stage
+      `OMR_SEU_SPINE(SEU_SPINE_PAD, column * SEU_EDGE_LATENCY + stage, `OMR_SEU_PAD(column, stage))
+    end
   end
 
   // READBACK
@@ -291,6 +309,7 @@
   endtask
 
   task automatic seu_walk();
+    int pads = 0;
     int line_bits[4] = '{4, SEU_HEAD_READ, SEU_HEAD_READ + SEU_HEAD_POINTER_W, SEU_HEAD_READ + 3 * SEU_HEAD_POINTER_W - 1};
 
     // column heads
@@ -321,15 +340,19 @@
     seu_upset(SEU_RELEASE_TAG, 0, TAG_W, "builder release pulse with the pulse");
 
     // broadcast spine, one copy of a station or column pad register
-    for (int unit = 0; unit < 4; unit++) begin
-      seu_spine_delay = 1 + seu_round % 7;
-      seu_upset(SEU_SPINE_STATION, unit, (7 * seu_round + unit) % seu_spine_width, $sformatf("spine side %0d station %0d", unit / 2, unit % 2));
-    end
-    foreach (SEU_SPINE_PADS[i]) begin
-      seu_spine_delay = 1 + seu_round % 7;
-      seu_upset(SEU_SPINE_PAD, SEU_SPINE_PADS[i], (7 * seu_round + i) % seu_spine_width,
-                $sformatf("column %0d pad stage %0d", SEU_SPINE_PADS[i] / 2, SEU_SPINE_PADS[i] % 2));
-    end
+    for (int side = 0; side < 2; side++)
+      for (int hop = 0; hop < seu_side_hops(side); hop++) begin
+        int unit = side * SEU_COL_HOPS + hop;
+        seu_spine_delay = 1 + seu_round % 7;
+        seu_upset(SEU_SPINE_STATION, unit, (7 * seu_round + unit) % seu_spine_width, $sformatf("spine side %0d station %0d", side, hop));
+      end
+    for (int column = 0; column < CORE_COLS; column++)
+      for (int stage = 0; stage < seu_pad_stages(column); stage++) begin
+        seu_spine_delay = 1 + seu_round % 7;
+        seu_upset(SEU_SPINE_PAD, column * SEU_EDGE_LATENCY + stage, (7 * seu_round + pads) % seu_spine_width,
+                  $sformatf("column %0d pad stage %0d", column, stage));
+        pads++;
+      end
 
     // sites that need back-pressure from the bursts
     seu_upset(SEU_EOC_FULL, 7, 2 + seu_round % 5, "column 7 FIFO fill while full", 80000);
