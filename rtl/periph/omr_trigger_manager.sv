@@ -72,16 +72,9 @@ module omr_trigger_manager
   } run_t;
 
   typedef struct packed {
-    logic               bx_clk;
-    logic               bx_strobe;
-    logic [STAMP_W-1:0] bx_stamp;
-    logic               expire_valid;
-    logic [STAMP_W-1:0] expire_stamp;
-    logic               trig_valid;
-    logic [STAMP_W-1:0] trig_stamp;
-    logic [TAG_W-1:0]   trig_tag;
-    logic               flush;
-    logic               empty_event;
+    logic          bx_clk;
+    bcast_timing_t timing;
+    logic          empty_event;
   } out_t;
 
   typedef struct packed {
@@ -404,17 +397,20 @@ module omr_trigger_manager
   logic out_corrected;
 
   always_comb begin
-    out_d              = '0;
-    out_d.bx_clk       = (phase_d < PHASE_W'(PHASES / 2));
-    out_d.bx_strobe    = (phase_d == LAST_PHASE);
-    out_d.bx_stamp     = out_d.bx_strobe ? crossing_d.stamp + 1'b1 : out_q.bx_stamp;
-    out_d.expire_valid = 1'b1;
-    out_d.expire_stamp = crossing_d.stamp + 1'b1 - applied_d - STAMP_W'(EXPIRY_MARGIN);
-    out_d.trig_valid   = with_tag;
-    out_d.trig_stamp   = with_tag ? frame_q.stamp : '0;
-    out_d.trig_tag     = with_tag ? tag : '0;
-    out_d.flush        = launch_flush;
-    out_d.empty_event  = issue && !with_tag;
+    out_d                     = '0;
+    out_d.bx_clk              = (phase_d < PHASE_W'(PHASES / 2));
+    out_d.timing.bx_strobe    = (phase_d == LAST_PHASE);
+    out_d.timing.bx_stamp     = out_q.timing.bx_stamp;
+    out_d.timing.expire_valid = 1'b1;
+    out_d.timing.expire_stamp = crossing_d.stamp + 1'b1 - applied_d - STAMP_W'(EXPIRY_MARGIN);
+    out_d.timing.trig_valid   = with_tag;
+    out_d.timing.trig_stamp   = with_tag ? frame_q.stamp : '0;
+    out_d.timing.trig_tag     = with_tag ? tag : '0;
+    out_d.timing.flush        = launch_flush;
+    out_d.empty_event         = issue && !with_tag;
+    if (out_d.timing.bx_strobe) begin
+      out_d.timing.bx_stamp = crossing_d.stamp + 1'b1;
+    end
   end
 
   omr_tmr_reg #(
@@ -428,20 +424,9 @@ module omr_trigger_manager
       .corrected_o(out_corrected)
   );
 
-  always_comb begin
-    bcast_o              = '0;
-    bcast_o.bx_strobe    = out_q.bx_strobe;
-    bcast_o.bx_stamp     = out_q.bx_stamp;
-    bcast_o.expire_valid = out_q.expire_valid;
-    bcast_o.expire_stamp = out_q.expire_stamp;
-    bcast_o.trig_valid   = out_q.trig_valid;
-    bcast_o.trig_stamp   = out_q.trig_stamp;
-    bcast_o.trig_tag     = out_q.trig_tag;
-    bcast_o.flush        = out_q.flush;
-  end
-
+  assign bcast_o       = bcast_join(out_q.timing, '0);
   assign phase_o       = phase_q;
-  assign bx_strobe_o   = out_q.bx_strobe;
+  assign bx_strobe_o   = out_q.timing.bx_strobe;
   assign bx_clk_o      = out_q.bx_clk;
   assign empty_event_o = out_q.empty_event;
   assign l1id_o        = l1id_q;
@@ -468,7 +453,7 @@ module omr_trigger_manager
   // CHECKS
   logic [STAMP_W-1:0] expire_step;
 
-  assign expire_step = out_d.expire_stamp - out_q.expire_stamp;
+  assign expire_step = out_d.timing.expire_stamp - out_q.timing.expire_stamp;
 
   `OMR_ASSERT(a_pulse_phase, trigger_valid_i || ecr_i || bcr_i |-> phase_q == PULSE_PHASE, clk_i,
               rst_ni)
@@ -480,15 +465,18 @@ module omr_trigger_manager
               latency_i >= LATENCY_W'(MIN_LATENCY) && latency_i <= LATENCY_W'(MAX_LATENCY), clk_i,
               rst_ni)
   `OMR_ASSERT(a_full_run_open, fifo_full |-> run_q.open, clk_i, rst_ni)
-  `OMR_ASSERT(a_trigger_in_slot, out_q.trig_valid |-> phase_q == ISSUE_PHASE + 1'b1, clk_i, rst_ni)
-  `OMR_ASSERT(a_expiry_step, out_q.expire_valid |-> expire_step <= STAMP_W'(1), clk_i, rst_ni)
+  `OMR_ASSERT(a_trigger_in_slot, out_q.timing.trig_valid |-> phase_q == ISSUE_PHASE + 1'b1, clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_expiry_step, out_q.timing.expire_valid |-> expire_step <= STAMP_W'(1), clk_i,
+              rst_ni)
   `OMR_ASSERT(a_recover_alone, recover_i |-> !flush_in_flight, clk_i, rst_ni)
   `OMR_ASSERT(a_recover_pulse, recover_i |=> !recover_i, clk_i, rst_ni)
-  `OMR_ASSERT(a_flush_pulse, out_q.flush |=> !out_q.flush, clk_i, rst_ni)
-  `OMR_ASSERT(a_flush_phase, out_q.flush |-> phase_q == FLUSH_PHASE, clk_i, rst_ni)
-  `OMR_ASSERT(a_flush_launched, recover_i |-> ##[1:PHASES] out_q.flush, clk_i, rst_ni)
-  `OMR_ASSERT(a_no_grant_held, grant_hold |-> !with_tag && !out_d.trig_valid, clk_i, rst_ni)
-  `OMR_ASSERT(a_hold_until_flush, out_q.flush |-> grant_hold [* BCAST_LATENCY + 1], clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_pulse, out_q.timing.flush |=> !out_q.timing.flush, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_phase, out_q.timing.flush |-> phase_q == FLUSH_PHASE, clk_i, rst_ni)
+  `OMR_ASSERT(a_flush_launched, recover_i |-> ##[1:PHASES] out_q.timing.flush, clk_i, rst_ni)
+  `OMR_ASSERT(a_no_grant_held, grant_hold |-> !with_tag && !out_d.timing.trig_valid, clk_i, rst_ni)
+  `OMR_ASSERT(a_hold_until_flush, out_q.timing.flush |-> grant_hold [* BCAST_LATENCY + 1], clk_i,
+              rst_ni)
   `OMR_ASSERT_KNOWN(a_trigger_known, trigger_valid_i, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_command_known, {ecr_i, bcr_i}, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_latency_known, latency_i, clk_i, rst_ni)

@@ -137,6 +137,23 @@ package omr_pkg;
     pixcfg_req_t          pixcfg;
   } bcast_setup_t;
 
+  function automatic bcast_t bcast_join(bcast_timing_t timing, bcast_setup_t setup);
+    bcast_t bcast;
+    bcast.bx_strobe    = timing.bx_strobe;
+    bcast.bx_stamp     = timing.bx_stamp;
+    bcast.expire_valid = timing.expire_valid;
+    bcast.expire_stamp = timing.expire_stamp;
+    bcast.trig_valid   = timing.trig_valid;
+    bcast.trig_stamp   = timing.trig_stamp;
+    bcast.trig_tag     = timing.trig_tag;
+    bcast.flush        = timing.flush;
+    bcast.tot_limit    = setup.tot_limit;
+    bcast.tw_enable    = setup.tw_enable;
+    bcast.tw_threshold = setup.tw_threshold;
+    bcast.pixcfg       = setup.pixcfg;
+    return bcast;
+  endfunction
+
   // COLUMN INTERFACE
   typedef struct packed {
     logic                          token;
