@@ -1,3 +1,4 @@
++incdir+${OMR_ROOT}/dv/tests/bcast_upset
 ${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
 ${OMR_ROOT}/rtl/matrix/omr_core_config.sv
 ${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
