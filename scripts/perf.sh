@@ -14,10 +14,12 @@ flags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style --x-assign unique -
 model=$root/scripts/loss_model.py
 
 triggers=20000
+top_triggers=20000
 region_crossings=60000
 replica_crossings=1000000
 if [ "${1:-}" = "--quick" ]; then
   triggers=2000
+  top_triggers=200
   region_crossings=6000
   replica_crossings=100000
   shift
@@ -223,7 +225,7 @@ if [[ $sections == *" top "* ]] && [ "$top_ready" = 1 ]; then
     read -r label key size rate <<<"$entry"
     rm -f "$out/top/$label".log "$out/top/$label".seg*.log
     count=$(setting PERF_TOP_SEGMENTS "$key" 1)
-    wanted=$(setting PERF_TOP_TRIGGERS "$key" "$triggers")
+    wanted=$(setting PERF_TOP_TRIGGERS "$key" "$top_triggers")
     first=$(setting PERF_TOP_FIRST_SEED "$key" 1)
     plans[$label]="$count $wanted $first"
     [[ "$count $wanted $first" =~ ^[1-9][0-9]*\ [1-9][0-9]*\ [1-9][0-9]*$ ]] || continue
