@@ -11,9 +11,10 @@ export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 
 # UNITS
 # make synth takes the core and the periphery flat at full size. make pnr
-# (OMR_PNR=1) hardens the pixel region, the end-of-column FIFO, the merge node
-# and the trigger manager first and places them as macros in the core and the
-# periphery, and the core as a macro in the 64 x 64 matrix. SPAN and LATENCY
+# (OMR_PNR=1) hardens the pixel region first and places it as a macro in the
+# core, and the core as a macro in the 64 x 64 matrix. In the periphery the
+# end-of-column FIFO, the merge node and the larger units are macros, so that
+# no run places more than a few tens of thousands of cells. SPAN and LATENCY
 # are the values omr_matrix derives for 48 x 56 cores.
 OMR_MACROS :=
 ifeq ($(OMR_UNIT),core)
@@ -24,7 +25,8 @@ endif
 else ifeq ($(OMR_UNIT),periphery)
 export VERILOG_TOP_PARAMS = CORE_ROWS 48 CORE_COLS 56 NUM_TAGS 32 MAX_LATENCY 500
 ifeq ($(OMR_PNR),1)
-OMR_MACROS := eoc_fifo merge_node trigger_manager
+OMR_MACROS := eoc_fifo merge_node trigger_manager global_regs event_builder formatter \
+  lanes loss_sum
 endif
 else ifeq ($(OMR_UNIT),column)
 export VERILOG_TOP_PARAMS = CORE_ROWS 48 BUFFER_DEPTH 8 NUM_TAGS 32 SPAN 12
@@ -40,7 +42,7 @@ else ifeq ($(OMR_UNIT),pixel_region)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
 else ifeq ($(OMR_UNIT),trigger_manager)
 export VERILOG_TOP_PARAMS = NUM_TAGS 32 MAX_LATENCY 500
-else ifneq ($(filter $(OMR_UNIT),eoc_fifo merge_node),)
+else ifneq ($(filter $(OMR_UNIT),eoc_fifo merge_node global_regs event_builder formatter lanes loss_sum),)
 else
 $(error OMR_UNIT must be core, periphery, column, broadcast, hit_or, matrix, pixel_region, trigger_manager, eoc_fifo or merge_node)
 endif
@@ -82,8 +84,8 @@ else ifeq ($(OMR_UNIT),matrix)
 export DIE_AREA = 0 0 3210 3400
 export CORE_AREA = 5 5 3205 3395
 else ifeq ($(OMR_UNIT),periphery)
-export DIE_AREA = 0 0 22400 200
-export CORE_AREA = 5 5 22395 195
+export DIE_AREA = 0 0 22400 300
+export CORE_AREA = 5 5 22395 295
 else
 export CORE_UTILIZATION = 40
 export CORE_MARGIN = 2

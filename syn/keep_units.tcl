@@ -9,7 +9,7 @@ if { $::env(DESIGN_NAME) eq "omr_periphery" } {
 # of the flow takes no parameters on a cell, so they are dropped here.
 foreach cell [split [expr {[info exists ::env(OMR_MACRO_CELLS)] ? $::env(OMR_MACRO_CELLS) : ""}]] {
   if { $cell ne "" } {
-    foreach name {BUFFER_DEPTH NUM_TAGS MAX_LATENCY} {
+    foreach name {BUFFER_DEPTH NUM_TAGS MAX_LATENCY CORE_COLS} {
       setparam -unset $name t:$cell
     }
   }
