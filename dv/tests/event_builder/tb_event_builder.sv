@@ -8,27 +8,8 @@ module tb_event_builder
 
   localparam longint unsigned CYCLE_LIMIT = 4_000_000;
   localparam int unsigned FULL_MATRIX = MAX_CORE_COLS * MAX_CORE_ROWS * REGIONS_PER_CORE;
-  localparam int unsigned FLUSH_PHASE = 5;
 
-  // CLOCK, RESET, STROBE
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic bx_strobe;
-  int unsigned phase_count;
-  longint unsigned cycle;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase_count <= 0;
-    else phase_count <= (phase_count + 1) % PHASES;
-  end
-  assign bx_strobe = rst_n && (phase_count == PHASES - 1);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL cycle limit reached");
-  end
+  `include "builder_bench.svh"
 
   // KNOBS
   typedef struct {
@@ -53,30 +34,12 @@ module tb_event_builder
     int unsigned upset_percent;       // per clock, in tenths of a percent
   } knobs_t;
 
-  knobs_t                         knobs;
+  knobs_t     knobs;
 
   // DESIGN
-  logic                           desc_valid;
-  event_desc_t                    desc;
-  logic                           desc_coalesced;
-  logic                           desc_ready;
-  logic        [FIFO_COUNT_W-1:0] desc_count;
-  logic                           root_valid;
-  tree_beat_t                     root;
-  logic                           root_ready;
-  logic                           evt_valid;
-  evt_beat_t                      evt;
-  logic                           evt_ready;
-  logic                           release_valid;
-  logic        [       TAG_W-1:0] release_tag;
-  logic                           recover;
-  logic                           flush;
-  logic        [     COUNT_W-1:0] event_limit;
-  logic        [            15:0] watchdog_limit;
-  logic                           truncated;
-  logic                           duplicate;
-  logic                           watchdog;
-  logic                           seu;
+  logic       root_valid;
+  tree_beat_t root;
+  logic       root_ready;
 
   omr_event_builder #(
       .NUM_TAGS(NUM_TAGS)
@@ -153,18 +116,6 @@ module tb_event_builder
       errors++;
       $display("FAIL tb: %s", text);
     end
-  endfunction
-
-  function automatic int unsigned chance(int unsigned percent);
-    return $urandom_range(99) < percent;
-  endfunction
-
-  // The flush reaches the readout BCAST_LATENCY clocks after its launch in
-  // the first phase 5 after R.
-  function automatic int unsigned clocks_to_flush(int unsigned phase_at_r);
-    int unsigned launch = 1;
-    while ((phase_at_r + launch) % PHASES != FLUSH_PHASE) launch++;
-    return launch + BCAST_LATENCY;
   endfunction
 
   // STIMULUS

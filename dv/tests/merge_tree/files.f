@@ -1,3 +1,4 @@
++incdir+${OMR_ROOT}/dv/tests/event_builder
 ${OMR_ROOT}/rtl/periph/omr_eoc_fifo.sv
 ${OMR_ROOT}/rtl/periph/omr_merge_node.sv
 ${OMR_ROOT}/rtl/periph/omr_merge_tree.sv

@@ -11,25 +11,7 @@ module tb_merge_tree
   localparam int unsigned CORE_ROWS = MAX_CORE_ROWS;
   localparam longint unsigned CYCLE_LIMIT = 3_000_000;
 
-  // CLOCK, RESET, STROBE
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic bx_strobe;
-  int unsigned phase_count;
-  longint unsigned cycle;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase_count <= 0;
-    else phase_count <= (phase_count + 1) % PHASES;
-  end
-  assign bx_strobe = rst_n && (phase_count == PHASES - 1);
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) $fatal(1, "FAIL cycle limit reached");
-  end
+  `include "builder_bench.svh"
 
   // KNOBS
   typedef struct {
@@ -52,44 +34,24 @@ module tb_merge_tree
     int unsigned lost_token_percent;  // one column loses the token of an event
   } knobs_t;
 
-  knobs_t knobs;
+  knobs_t                     knobs;
 
   // DESIGN
-  localparam int unsigned FLUSH_PHASE = 5;
-
-  logic        [   CORE_COLS-1:0] col_valid;
-  col_word_t   [   CORE_COLS-1:0] col_word;
-  logic        [   CORE_COLS-1:0] col_ready;
-  logic        [   CORE_COLS-1:0] fifo_valid;
-  tree_beat_t  [   CORE_COLS-1:0] fifo_beat;
-  logic        [   CORE_COLS-1:0] fifo_ready;
-  logic        [   CORE_COLS-1:0] leaf_valid;
-  tree_beat_t  [   CORE_COLS-1:0] leaf;
-  logic        [   CORE_COLS-1:0] leaf_ready;
-  logic                           root_valid;
-  tree_beat_t                     root;
-  logic                           root_ready;
-  logic                           builder_valid;
-  tree_beat_t                     builder_beat;
-  logic                           builder_ready;
-  logic                           desc_valid;
-  event_desc_t                    desc;
-  logic                           desc_coalesced;
-  logic                           desc_ready;
-  logic        [FIFO_COUNT_W-1:0] desc_count;
-  logic                           evt_valid;
-  evt_beat_t                      evt;
-  logic                           evt_ready;
-  logic                           release_valid;
-  logic        [       TAG_W-1:0] release_tag;
-  logic                           recover;
-  logic                           flush;
-  logic        [     COUNT_W-1:0] event_limit;
-  logic        [            15:0] watchdog_limit;
-  logic                           truncated;
-  logic                           duplicate;
-  logic                           watchdog;
-  logic                           seu;
+  logic       [CORE_COLS-1:0] col_valid;
+  col_word_t  [CORE_COLS-1:0] col_word;
+  logic       [CORE_COLS-1:0] col_ready;
+  logic       [CORE_COLS-1:0] fifo_valid;
+  tree_beat_t [CORE_COLS-1:0] fifo_beat;
+  logic       [CORE_COLS-1:0] fifo_ready;
+  logic       [CORE_COLS-1:0] leaf_valid;
+  tree_beat_t [CORE_COLS-1:0] leaf;
+  logic       [CORE_COLS-1:0] leaf_ready;
+  logic                       root_valid;
+  tree_beat_t                 root;
+  logic                       root_ready;
+  logic                       builder_valid;
+  tree_beat_t                 builder_beat;
+  logic                       builder_ready;
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_column
     omr_eoc_fifo u_eoc_fifo (
@@ -220,16 +182,6 @@ module tb_merge_tree
       tree_errors++;
       if (tree_errors <= 30) $display("FAIL tree: %s", text);
     end
-  endfunction
-
-  function automatic int unsigned chance(int unsigned percent);
-    return $urandom_range(99) < percent;
-  endfunction
-
-  function automatic int unsigned clocks_to_flush(int unsigned phase_at_r);
-    int unsigned launch = 1;
-    while ((phase_at_r + launch) % PHASES != FLUSH_PHASE) launch++;
-    return launch + BCAST_LATENCY;
   endfunction
 
   function automatic tree_word_t as_tree(col_word_t word, int unsigned column);
