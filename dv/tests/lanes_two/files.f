@@ -1,10 +1,2 @@
-${OMR_ROOT}/rtl/periph/omr_record_coder.sv
-${OMR_ROOT}/rtl/periph/omr_bit_packer.sv
-${OMR_ROOT}/rtl/periph/omr_formatter.sv
-${OMR_ROOT}/rtl/periph/omr_block_fifo.sv
-${OMR_ROOT}/rtl/periph/omr_lane_tx.sv
-${OMR_ROOT}/rtl/periph/omr_lanes.sv
-${OMR_ROOT}/dv/tests/formatter/fmt_tb_pkg.sv
-${OMR_ROOT}/dv/tests/lanes/lane_rx_pkg.sv
-${OMR_ROOT}/dv/tests/formatter/fmt_bench.sv
+-f ${OMR_ROOT}/dv/tests/formatter/bench.f
 ${OMR_ROOT}/dv/tests/lanes_two/tb_lanes_two.sv
