@@ -1,7 +1,3 @@
 +incdir+${OMR_ROOT}/dv/tests/column
-${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
-${OMR_ROOT}/rtl/matrix/omr_core_config.sv
-${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
-${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
-${OMR_ROOT}/rtl/matrix/omr_core.sv
+-f ${OMR_ROOT}/dv/tests/core/core.f
 ${OMR_ROOT}/dv/tests/core/tb_core.sv

@@ -1,10 +1,6 @@
 -f ${OMR_ROOT}/rtl/omr_rtl.f
-${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
-${OMR_ROOT}/rtl/matrix/omr_core_config.sv
-${OMR_ROOT}/rtl/matrix/omr_core_readout.sv
-${OMR_ROOT}/rtl/matrix/omr_column_stage.sv
+-f ${OMR_ROOT}/dv/tests/core/core.f
 ${OMR_ROOT}/rtl/matrix/omr_column_head.sv
-${OMR_ROOT}/rtl/matrix/omr_core.sv
 ${OMR_ROOT}/rtl/matrix/omr_column.sv
 ${OMR_ROOT}/rtl/matrix/omr_broadcast.sv
 ${OMR_ROOT}/rtl/matrix/omr_edge_or.sv
