@@ -32,6 +32,8 @@ vflags=""
 # functions take minutes each at -O1.
 common_flags="--timing --assert -O2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"
 common_flags="$common_flags -Wno-fatal -Wno-lint -Wno-style"
+# The RTL has no timescale of its own and takes the testbench's as the default.
+common_flags="$common_flags --timescale 1ns/1ps"
 common_flags="$common_flags --x-assign unique --x-initial unique ${OMR_VFLAGS:-}"
 run_flags=""
 # The core library is built without coverage, because counts read back from
