@@ -54,20 +54,7 @@ module omr_bcast_reg
     end
   end
 
-  always_comb begin
-    q_o.bx_strobe    = timing_q.bx_strobe;
-    q_o.bx_stamp     = timing_q.bx_stamp;
-    q_o.expire_valid = timing_q.expire_valid;
-    q_o.expire_stamp = timing_q.expire_stamp;
-    q_o.trig_valid   = timing_q.trig_valid;
-    q_o.trig_stamp   = timing_q.trig_stamp;
-    q_o.trig_tag     = timing_q.trig_tag;
-    q_o.flush        = timing_q.flush;
-    q_o.tot_limit    = setup_q.tot_limit;
-    q_o.tw_enable    = setup_q.tw_enable;
-    q_o.tw_threshold = setup_q.tw_threshold;
-    q_o.pixcfg       = setup_q.pixcfg;
-  end
+  assign q_o = bcast_join(timing_q, setup_q);
 
   // ASSERTIONS
   // A field added to bcast_t must be placed in one of the two halves.
