@@ -37,7 +37,7 @@ pnr:
 	syn/pnr.sh
 
 gate:
-	status=0; for name in gate_reset gate_upset gate_top; do dv/gate/run.sh $$name || status=1; done; exit $$status
+	status=0; benches="gate_reset gate_upset gate_top"; [ "$${GATE_NETLISTS:-synth}" = pnr ] && benches="gate_reset gate_top gate_chip"; for name in $$benches; do dv/gate/run.sh $$name || status=1; done; exit $$status
 
 clean:
 	rm -rf build

@@ -1,14 +1,32 @@
 #!/usr/bin/env bash
-# Run one gate-level bench against the netlists of make synth: dv/gate/run.sh NAME
-# SYNTH_BUILD names the synthesis results and OMR_RTL_ROOT the RTL they were
-# made from. gate_top builds its RTL parts and its small periphery from that RTL.
+# Run one gate-level bench: dv/gate/run.sh NAME
+# GATE_NETLISTS=synth (the default) takes the netlists of make synth from
+# SYNTH_BUILD, and GATE_NETLISTS=pnr the routed netlists of make pnr from
+# PNR_BUILD, each unit with the netlists of the macros it places. OMR_RTL_ROOT
+# names the RTL they were made from, and the RTL parts of gate_top and
+# gate_chip and the small periphery of gate_top are built from it.
 set -uo pipefail
 name=${1:-}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 rtl=${OMR_RTL_ROOT:-$root/rtl}
-build=${SYNTH_BUILD:-$root/build/synth}
+netlists=${GATE_NETLISTS:-synth}
+case $netlists in
+  synth)
+    build=${SYNTH_BUILD:-$root/build/synth}
+    stage=1_2_yosys.v
+    ;;
+  pnr)
+    build=${PNR_BUILD:-$root/build/pnr}
+    stage=6_final.v
+    ;;
+  *)
+    echo "gate $name: FAILED (GATE_NETLISTS must be synth or pnr)"
+    exit 1
+    ;;
+esac
 results=$build/results/asap7
-work=$build/gate/$name
+gate_build=${GATE_BUILD:-$root/build/gate}/$netlists
+work=$gate_build/$name
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 jobs=2
 export OMR_ROOT=$root
@@ -23,17 +41,14 @@ show_tail() {
 }
 
 case $name in
-  gate_reset | gate_upset | gate_top) ;;
-  *) fail "unknown bench, expected gate_reset, gate_upset or gate_top" ;;
+  gate_reset | gate_upset | gate_top | gate_chip) ;;
+  *) fail "unknown bench, expected gate_reset, gate_upset, gate_top or gate_chip" ;;
 esac
 [ -d "$cells" ] || fail "no ASAP7 cell models under FLOW_HOME"
 mkdir -p "$work"
 cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_*.v)
 
-periphery=$results/omr_periphery/base/1_2_yosys.v
-core=$results/omr_core/base/1_2_yosys.v
-
-# Parameters a unit is synthesized with, as syn/config.mk sets them.
+# Settings of a unit, as syn/config.mk makes them for make synth.
 synth_params() {
   printf 'include %s\nprint:\n\t@echo $(VERILOG_TOP_PARAMS)\n' "$root/syn/config.mk" |
     make --no-print-directory -s -f - OMR_UNIT="$1" OMR_ROOT="$root" print
@@ -43,24 +58,65 @@ param() {
   echo "$2" | awk -v key="$1" '{ for (i = 1; i < NF; i++) if ($i == key) print $(i + 1) }'
 }
 
+# Netlists of one unit into unit_files, its own first. A layout netlist
+# instantiates its macros by module name, so every omr_ cell it holds brings
+# in the netlist of that unit, and so on down.
+unit_netlists() {
+  local queue=("omr_$1") seen=" " part file
+  unit_files=""
+  while [ ${#queue[@]} -gt 0 ]; do
+    part=${queue[0]}
+    queue=("${queue[@]:1}")
+    case $seen in *" $part "*) continue ;; esac
+    seen="$seen$part "
+    file=$results/$part/base/$stage
+    [ -f "$file" ] || fail "no $part netlist $stage, run make $netlists first"
+    unit_files="$unit_files $file"
+    [ "$netlists" = pnr ] && queue+=($(grep -oE '^\s*omr_[A-Za-z0-9_]+\s' "$file" | tr -d ' \t' | sort -u))
+  done
+}
+
+if [ "$name" != gate_top ]; then
+  unit_netlists periphery
+  periphery_files=${unit_files# }
+  periphery=${periphery_files%% *}
+fi
+if [ "$name" != gate_upset ]; then
+  unit_netlists core
+  core_files=${unit_files# }
+  core=${core_files%% *}
+fi
+
 case $name in
 
   # RESET FROM X
   gate_reset)
-    [ -f "$periphery" ] || fail "no periphery netlist, run make synth first"
-    if ! iverilog -g2012 -o "$work/tb.vvp" -s tb_gate_reset "$rtl/pkg/omr_pkg.sv" "$root/dv/gate/tb_gate_reset.sv" \
-      "$root/dv/gate/fakeregfile_128x64.v" "$periphery" $cell_models "$cells/empty.v" >"$work/build.log" 2>&1; then
-      show_tail "$work/build.log"
-      fail "build"
-    fi
-    timeout 3600 vvp -n "$work/tb.vvp" >"$work/run.log" 2>&1
-    grep -E "passed|failed|unknown|error" "$work/run.log" | tail -n 12
-    grep -q "^gate_reset: 1 passed, 0 failed$" "$work/run.log" || fail "run"
+    failed=""
+    for unit in periphery core; do
+      bench=tb_gate_reset
+      files=$periphery_files
+      if [ $unit = core ]; then
+        bench=tb_gate_reset_core
+        files=$core_files
+      fi
+      if ! iverilog -g2012 -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" "$root/dv/gate/$bench.sv" \
+        "$root/dv/gate/fakeregfile_128x64.v" $files $cell_models "$cells/empty.v" >"$work/${unit}_build.log" 2>&1; then
+        show_tail "$work/${unit}_build.log"
+        failed="$failed $unit build"
+        continue
+      fi
+      timeout 3600 vvp -n "$work/$unit.vvp" >"$work/$unit.log" 2>&1
+      grep -E "passed|failed|unknown|error" "$work/$unit.log" | tail -n 12
+      grep -q "^gate_reset $unit: 1 passed, 0 failed$" "$work/$unit.log" || failed="$failed $unit run"
+    done
+    [ -z "$failed" ] || fail "${failed# }"
     ;;
 
   # UPSETS UNDER TRAFFIC
+  # The layout netlists are flat, so the copy modules that name the
+  # triplicated registers are gone.
   gate_upset)
-    [ -f "$periphery" ] || fail "no periphery netlist, run make synth first"
+    [ "$netlists" = synth ] || fail "upset sites are found in the netlists of make synth only"
     if ! python3 "$root/dv/gate/upset_sites.py" "$periphery" "$work/upset_sites.svh" >"$work/sites.log" 2>&1; then
       cat "$work/sites.log"
       fail "no upset sites in the netlist"
@@ -83,68 +139,86 @@ case $name in
     ;;
 
   # TOP-LEVEL TESTS
-  gate_top)
-    [ -f "$periphery" ] || fail "no periphery netlist, run make synth first"
-    [ -f "$core" ] || fail "no core netlist, run make synth first"
+  # gate_top puts the core netlist into a 2 x 2 chip with a periphery of two
+  # columns, gate_chip both netlists into a chip of one core row (GATE_ROWS)
+  # and the full periphery width.
+  gate_top | gate_chip)
     core_params=$(synth_params core)
     periphery_params=$(synth_params periphery)
     depth=$(param BUFFER_DEPTH "$core_params")
     tags=$(param NUM_TAGS "$periphery_params")
     latency=$(param MAX_LATENCY "$periphery_params")
     [ -n "$depth" ] && [ -n "$tags" ] && [ -n "$latency" ] || fail "no parameters in syn/config.mk"
-    rows=2
-    cols=2
-    top_params="-GCORE_ROWS=$rows -GCORE_COLS=$cols -GBUFFER_DEPTH=$depth -GNUM_TAGS=$tags -GMAX_LATENCY=$latency"
     vflags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique"
-    gate_models="$(echo "$cell_models" | grep -v _SEQ_) $root/dv/gate/asap7_flops.v"
+    gate_models="$(echo "$cell_models" | grep -v _SEQ_) $cells/empty.v $root/dv/gate/asap7_flops.v"
+    if [ $name = gate_top ]; then
+      rows=2
+      cols=2
+      tests=("main +max_clocks=20000 +triggers=30 +density=0.005" "regs +max_clocks=60000")
+    else
+      rows=${GATE_ROWS:-1}
+      cols=$(param CORE_COLS "$periphery_params")
+      [ -n "$cols" ] || fail "no parameters in syn/config.mk"
+      tests=("main +max_clocks=30000 +triggers=30 +density=0.001")
+    fi
+    top_params="-GCORE_ROWS=$rows -GCORE_COLS=$cols -GBUFFER_DEPTH=$depth -GNUM_TAGS=$tags -GMAX_LATENCY=$latency"
 
     # SMALL PERIPHERY
-    # The periphery of make synth has 56 columns, and a chip of that width
-    # does not fit a Verilator build in the memory we have. The same flow and
-    # settings make a periphery of two columns, redone whenever the core
-    # netlist is newer.
-    variant=cols$cols
-    small=$work/synth/results/asap7/omr_periphery/$variant/1_2_yosys.v
-    small_params="CORE_ROWS $rows CORE_COLS $cols NUM_TAGS $tags MAX_LATENCY $latency"
-    small_stamp="$small_params $rtl"
-    if [ ! -f "$small" ] || [ "$small" -ot "$core" ] || [ "$(cat "$work/synth/params" 2>/dev/null)" != "$small_stamp" ]; then
-      rm -rf "$work/synth"
-      if ! (
-        ulimit -v 4194304
-        export TMPDIR=/tmp NUM_CORES=$jobs OMR_RTL_ROOT=$rtl
-        timeout 10800 make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
-          WORK_HOME="$work/synth" OMR_ROOT="$root" OMR_UNIT=periphery FLOW_VARIANT=$variant \
-          VERILOG_TOP_PARAMS="$small_params" "$small"
-      ) >"$work/synth.log" 2>&1; then
-        show_tail "$work/synth.log"
-        rm -f "$small"
-        fail "synthesis of the two-column periphery"
+    # Both periphery netlists have 56 columns. The flow of make synth with its
+    # settings makes one of two columns for the 2 x 2 chip, redone whenever
+    # the RTL or the settings change.
+    if [ $name = gate_top ]; then
+      variant=cols$cols
+      small=$work/synth/results/asap7/omr_periphery/$variant/1_2_yosys.v
+      small_params="CORE_ROWS $rows CORE_COLS $cols NUM_TAGS $tags MAX_LATENCY $latency"
+      small_stamp=$( (
+        echo "$small_params"
+        cat $(OMR_RTL_ROOT=$rtl "$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" | grep -v '^+') \
+          "$rtl"/include/*.svh "$root"/syn/config.mk "$root"/syn/keep_units.tcl
+      ) | sha1sum | cut -c1-40)
+      if [ ! -f "$small" ] || [ "$(cat "$work/synth/stamp" 2>/dev/null)" != "$small_stamp" ]; then
+        rm -rf "$work/synth"
+        if ! (
+          ulimit -v 4194304
+          export TMPDIR=/tmp NUM_CORES=$jobs OMR_RTL_ROOT=$rtl
+          timeout 10800 make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
+            WORK_HOME="$work/synth" OMR_ROOT="$root" OMR_UNIT=periphery FLOW_VARIANT=$variant \
+            VERILOG_TOP_PARAMS="$small_params" "$small"
+        ) >"$work/synth.log" 2>&1; then
+          show_tail "$work/synth.log"
+          rm -f "$small"
+          fail "synthesis of the two-column periphery"
+        fi
+        echo "$small_stamp" >"$work/synth/stamp"
       fi
-      echo "$small_stamp" >"$work/synth/params"
+      periphery=$small
+      periphery_files=$small
     fi
 
     # The small periphery comes from the RTL named here and the core from
-    # make synth, so a core from other RTL shows in the broadcast width.
+    # make synth or make pnr, so a core from other RTL shows in the broadcast
+    # width.
     port_width() {
       local msb
       msb=$(grep -m 1 -E "^\s*$1 \[[0-9]+:0\] $2;" "$3" | sed -E 's/.*\[([0-9]+):0\].*/\1/')
       [ -n "$msb" ] && echo $((msb + 1))
     }
-    periphery_bcast=$(port_width output bcast_o "$small")
+    periphery_bcast=$(port_width output bcast_o "$periphery")
     core_bcast=$(port_width input bcast_i "$core")
     if [ -z "$core_bcast" ] || [ "$periphery_bcast" != "$core_bcast" ]; then
-      fail "core netlist broadcast of ${core_bcast:-no} bits against ${periphery_bcast:-no} from the RTL"
+      fail "core netlist broadcast of ${core_bcast:-no} bits against ${periphery_bcast:-no} from the periphery"
     fi
 
     # CORE LIBRARY
-    # One library for every core instance, as the RTL top-level tests do.
-    library=$work/core
-    library_stamp=$( (sha1sum "$core" $gate_models; echo "$vflags") | sha1sum | cut -c1-40)
+    # One library for every core instance, as the RTL top-level tests do,
+    # shared by both benches.
+    library=$gate_build/core_library
+    library_stamp=$( (cat $core_files $gate_models | sha1sum; echo "$vflags") | sha1sum | cut -c1-40)
     if [ "$(cat "$library/stamp" 2>/dev/null)" != "$library_stamp" ]; then
       rm -rf "$library"
       mkdir -p "$library"
       if ! verilator --cc --build --lib-create omr_core --top-module omr_core $vflags -j $jobs --Mdir "$library" \
-        "$core" $gate_models >"$work/core_build.log" 2>&1; then
+        $core_files $gate_models >"$work/core_build.log" 2>&1; then
         show_tail "$work/core_build.log"
         fail "core library build"
       fi
@@ -152,23 +226,27 @@ case $name in
     fi
 
     # BENCH
-    # Everything but the periphery and the core is RTL.
-    core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
+    # Everything but the periphery and the core is RTL. The build is held to
+    # 16 GB of virtual memory, so a periphery too large fails it.
+    core_rtl='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
     OMR_RTL_ROOT=$rtl "$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" |
-      grep -v -E -- "$core_files|/periph/|/omr_periphery\.sv$" >"$work/rtl.f"
+      grep -v -E -- "$core_rtl|/periph/|/omr_periphery\.sv$" >"$work/rtl.f"
     bench_files="$root/dv/top/omr_tb_pkg.sv $root/dv/gate/tb_gate_top.sv"
     sources=$(
       grep -v '^+' "$work/rtl.f"
-      echo "$small $bench_files $gate_models $root/dv/gate/fakeregfile_128x64.v"
+      echo "$periphery_files $bench_files $gate_models $root/dv/gate/fakeregfile_128x64.v"
       ls "$root"/dv/top/*.svh "$root"/dv/top/tests/*.svh
     )
-    stamp=$( (cat $sources; echo "$vflags $top_params $library_stamp") | sha1sum | cut -c1-40)
+    stamp=$( (cat $sources | sha1sum; echo "$vflags $top_params $library_stamp") | sha1sum | cut -c1-40)
     if [ "$(cat "$work/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
       rm -rf "$work/obj"
-      if ! verilator --binary $vflags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" --top-module tb_gate_top \
-        $top_params -f "$work/rtl.f" "$small" $gate_models "$root/dv/gate/fakeregfile_128x64.v" \
-        "$library/omr_core.sv" "$library/libomr_core.a" +incdir+"$root/dv/top" +incdir+"$root/dv/top/tests" \
-        $bench_files >"$work/build.log" 2>&1; then
+      if ! (
+        ulimit -v 16777216
+        verilator --binary $vflags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" --top-module tb_gate_top \
+          $top_params -f "$work/rtl.f" $periphery_files $gate_models "$root/dv/gate/fakeregfile_128x64.v" \
+          "$library/omr_core.sv" "$library/libomr_core.a" +incdir+"$root/dv/top" +incdir+"$root/dv/top/tests" \
+          $bench_files
+      ) >"$work/build.log" 2>&1; then
         show_tail "$work/build.log"
         fail "build"
       fi
@@ -177,13 +255,13 @@ case $name in
 
     # RUNS
     # main covers the data path and regs the register path. The reset test is
-    # left out, because a 2 x 2 chip never keeps every part busy for it.
+    # left out, because a small chip never keeps every part busy for it.
     cd "$work"
     failed=""
-    for test in "main +max_clocks=20000 +triggers=30 +density=0.005" "regs +max_clocks=60000"; do
+    for test in "${tests[@]}"; do
       set -- $test
       log=$work/$1.log
-      timeout 3600 "$work/obj/Vtb_gate_top" +verilator+rand+reset+2 +verilator+seed+1 +test="$@" >"$log" 2>&1
+      timeout 7200 "$work/obj/Vtb_gate_top" +verilator+rand+reset+2 +verilator+seed+1 +test="$@" >"$log" 2>&1
       status=$?
       grep -E "^(gate-level test|TEST)|FAIL|%Error|%Fatal|Assertion failed" "$log" | head -n 12
       if [ $status -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$log" ||

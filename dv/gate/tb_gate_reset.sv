@@ -1,4 +1,4 @@
-// Synthesized periphery started from X: every output must be known once reset has passed through.
+// Periphery netlist started from X: every output must be known once reset has passed through.
 `timescale 1ns / 1ps
 
 module tb_gate_reset;
@@ -96,10 +96,10 @@ module tb_gate_reset;
       check_known(cycle);
     end
     if (errors == 0) begin
-      $display("gate_reset: 1 passed, 0 failed");
+      $display("gate_reset periphery: 1 passed, 0 failed");
     end else begin
-      $display("gate_reset: %0d unknown cycles", errors);
-      $display("gate_reset: 0 passed, 1 failed");
+      $display("gate_reset periphery: %0d unknown cycles", errors);
+      $display("gate_reset periphery: 0 passed, 1 failed");
     end
     $finish;
   end

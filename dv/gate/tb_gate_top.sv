@@ -1,4 +1,4 @@
-// Top-level bench for the chip built from the synthesized periphery and core.
+// Top-level bench for a chip built from the periphery and core netlists.
 module tb_gate_top #(
     parameter int unsigned CORE_ROWS = 2,
     parameter int unsigned CORE_COLS = 2,

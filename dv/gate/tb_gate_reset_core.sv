@@ -1,0 +1,104 @@
+// Core netlist started from X: every control output must be known once reset has passed through.
+`timescale 1ns / 1ps
+
+module tb_gate_reset_core;
+
+  import omr_pkg::*;
+
+  localparam int unsigned RESET_CLOCKS = 16;
+  localparam int unsigned SETTLE_CLOCKS = RESET_STAGES + 2;
+  localparam int unsigned RUN_CLOCKS = 400;
+  localparam logic [ROW_W-1:0] CORE_ROW = ROW_W'(5);
+
+  logic                                           clk;
+  logic                                           rst_n;
+  pixel_analog_t [CORE_SIZE-1:0][CORE_SIZE-1:0]   pixel_analog;
+  logic          [HIT_OR_GROUPS-1:0]              hit_or;
+  logic                                           up_ready;
+  logic                                           down_valid;
+  col_word_t                                      down_word;
+  logic          [LOSS_W-1:0]                     lost;
+  pixcfg_rsp_t                                    pixcfg_rsp;
+  logic                                           seu;
+
+  omr_core u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .core_row_i     (CORE_ROW),
+      .bcast_i        ('0),
+      .discriminator_i('0),
+      .pixel_analog_o (pixel_analog),
+      .hit_or_o       (hit_or),
+      .up_valid_i     (1'b0),
+      .up_word_i      ('0),
+      .up_ready_o     (up_ready),
+      .down_valid_o   (down_valid),
+      .down_word_o    (down_word),
+      .down_ready_i   (1'b1),
+      .lost_i         ('0),
+      .lost_o         (lost),
+      .pixcfg_rsp_o   (pixcfg_rsp),
+      .seu_o          (seu)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1.5625 clk = ~clk;
+  end
+
+  // CHECKS
+  // The column word and the configuration readback are data, so they count
+  // only while their valid is high. Each output is reduced with XOR for the
+  // reason given in the periphery bench.
+  int unsigned errors = 0;
+
+  function automatic string unknown_name(input logic parity, input string name);
+    string flagged;
+    flagged = "";
+    if (parity === 1'bx) flagged = {" ", name};
+    return flagged;
+  endfunction
+
+  task automatic check_known(input int unsigned cycle);
+    string unknown_outputs;
+    unknown_outputs = {
+      unknown_name(^pixel_analog, "pixel_analog"),
+      unknown_name(^hit_or, "hit_or"),
+      unknown_name(^up_ready, "up_ready"),
+      unknown_name(^down_valid, "down_valid"),
+      unknown_name(down_valid === 1'b1 ? ^down_word : 1'b0, "down_word"),
+      unknown_name(^lost, "lost"),
+      unknown_name(^pixcfg_rsp.valid, "pixcfg_rsp.valid"),
+      unknown_name(pixcfg_rsp.valid === 1'b1 ? ^pixcfg_rsp.data : 1'b0, "pixcfg_rsp.data"),
+      unknown_name(^seu, "seu")
+    };
+    if (unknown_outputs != "") begin
+      errors++;
+      if (errors <= 10) begin
+        $display("cycle %0d: unknown%s", cycle, unknown_outputs);
+        $display("  hit_or=%b up_ready=%b down_valid=%b lost=%h pixcfg_rsp=%h seu=%b", hit_or,
+                 up_ready, down_valid, lost, pixcfg_rsp, seu);
+      end
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (RESET_CLOCKS) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (SETTLE_CLOCKS) @(posedge clk);
+    for (int unsigned cycle = 0; cycle < RUN_CLOCKS; cycle++) begin
+      @(negedge clk);
+      check_known(cycle);
+    end
+    if (errors == 0) begin
+      $display("gate_reset core: 1 passed, 0 failed");
+    end else begin
+      $display("gate_reset core: %0d unknown cycles", errors);
+      $display("gate_reset core: 0 passed, 1 failed");
+    end
+    $finish;
+  end
+
+endmodule
