@@ -4,7 +4,8 @@ export DESIGN_NICKNAME = omr_$(OMR_UNIT)
 
 # SOURCES
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(shell $(OMR_ROOT)/scripts/flatten_list.sh $(OMR_ROOT)/rtl/omr_top.f | grep -v '^+incdir')
+export VERILOG_FILES = $(shell $(OMR_ROOT)/scripts/flatten_list.sh $(OMR_ROOT)/rtl/omr_top.f \
+  | grep -v '^+incdir')
 export VERILOG_INCLUDE_DIRS = $(OMR_ROOT)/rtl/include
 export VERILOG_DEFINES = -D OMR_ASAP7_MACROS
 export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
@@ -42,9 +43,10 @@ else ifeq ($(OMR_UNIT),pixel_region)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
 else ifeq ($(OMR_UNIT),trigger_manager)
 export VERILOG_TOP_PARAMS = NUM_TAGS 32 MAX_LATENCY 500
-else ifneq ($(filter $(OMR_UNIT),eoc_fifo merge_node global_regs event_builder formatter lanes loss_sum),)
+else ifneq ($(filter $(OMR_UNIT),eoc_fifo merge_node global_regs event_builder formatter lanes \
+  loss_sum),)
 else
-$(error OMR_UNIT must be core, periphery, column, broadcast, hit_or, matrix, pixel_region, trigger_manager, eoc_fifo or merge_node)
+$(error OMR_UNIT $(OMR_UNIT) is not a unit of this configuration)
 endif
 
 # SYNTHESIS

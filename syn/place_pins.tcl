@@ -46,8 +46,8 @@ proc column_pins { ports columns edge origin } {
 if { $design eq "omr_core" } {
   set_io_pin_constraint -pin_names [names [port_bits {up_valid_i up_word_i up_ready_o lost_i}]] \
     -region top:*
-  set_io_pin_constraint -pin_names [names [port_bits {down_valid_o down_word_o down_ready_i lost_o}]] \
-    -region bottom:*
+  set bottom [port_bits {down_valid_o down_word_o down_ready_i lost_o}]
+  set_io_pin_constraint -pin_names [names $bottom] -region bottom:*
   set_io_pin_constraint -pin_names [names [port_bits {discriminator_i}]] -region left:*
   set_io_pin_constraint -pin_names [names [port_bits {pixel_analog_o}]] -region right:*
 } elseif { $design eq "omr_matrix" } {

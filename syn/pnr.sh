@@ -1,45 +1,47 @@
 #!/usr/bin/env bash
-# Hierarchical layout: scripts of the flow, one unit per run, bottom-up.
+# Hierarchical layout with the scripts of the flow, one unit per run, bottom-up.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${PNR_BUILD:-$root/build/pnr}
+export OMR_PNR_BUILD=${PNR_BUILD:-$root/build/pnr}
+export OMR_ROOT=$root
 export TMPDIR=/tmp
-export NUM_CORES=${PNR_CORES:-4}
+export NUM_CORES=${PNR_CORES:-2}
+jobs=${PNR_JOBS:-3}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr: FLOW_HOME does not hold the flow scripts"
   exit 1
 fi
-mkdir -p "$build"
+mkdir -p "$OMR_PNR_BUILD"
 
 # harden UNIT TARGET: one run of the flow, its log beside the build
 harden() {
   local unit=$1 target=$2
   echo "pnr $unit: started $(date +%T)"
-  if make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" \
-    WORK_HOME="$build" OMR_ROOT="$root" OMR_UNIT="$unit" OMR_PNR=1 "$target" \
-    >"$build/$unit.log" 2>&1; then
+  if make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk" \
+    WORK_HOME="$OMR_PNR_BUILD" OMR_ROOT="$OMR_ROOT" OMR_UNIT="$unit" OMR_PNR=1 "$target" \
+    >"$OMR_PNR_BUILD/$unit.log" 2>&1; then
     echo "pnr $unit: done $(date +%T)"
   else
-    tail -n 20 "$build/$unit.log"
+    tail -n 20 "$OMR_PNR_BUILD/$unit.log"
     echo "pnr $unit: FAILED"
     return 1
   fi
 }
+export -f harden
 
-# MACROS, THEN THE LEVELS THAT PLACE THEM
-# The matrix waits for the core, and the periphery for its three macros.
-(harden pixel_region generate_abstract && harden core generate_abstract &&
-  harden matrix finish) &
+# MACROS
+# A detailed route of a few thousand cells peaks at 2 to 6 GB, so three run at
+# once to stay clear of the memory of the machine.
+printf '%s\n' pixel_region eoc_fifo merge_node trigger_manager global_regs event_builder \
+  formatter lanes loss_sum | xargs -P "$jobs" -I {} bash -c 'harden {} generate_abstract'
+
+# LEVELS THAT PLACE THEM
+harden core generate_abstract && harden matrix finish &
 matrix=$!
-(harden eoc_fifo generate_abstract & a=$!
-  harden merge_node generate_abstract & b=$!
-  harden trigger_manager generate_abstract & c=$!
-  wait $a && wait $b && wait $c && harden periphery finish) &
-periphery=$!
-status=0
+harden periphery finish
+status=$?
 wait $matrix || status=1
-wait $periphery || status=1
 
-python3 "$root/scripts/pnr_report.py" "$build" || status=1
+python3 "$root/scripts/pnr_report.py" "$OMR_PNR_BUILD" || status=1
 exit $status
