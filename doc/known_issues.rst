@@ -22,6 +22,39 @@ Coverage
   ``make test-top`` and not in ``make test`` (see below), so ``make coverage``
   reports 31 of 32 cover points.
 
+Failing tests
+-------------
+
+These tests leave more open outcomes on seed 1 than the limits of the
+verification plan allow. The first three run the tag pool or the event-order
+FIFO dry with one active lane, whose backlog holds the event builder's output.
+An event's trailer can then leave the lane up to the 256 blocks of the block
+FIFO after the event closed, and the model takes the trailer as the latest
+close, so none of their empty flags is judged. The same trailer is the latest
+release of a triggered entry, which leaves most edges of ``top_dr1`` open.
+
+- Test ``top_params_low``: 8 of 8 empty flags open in the trigger storm,
+  against a limit of 4 for 91 events.
+- Test ``top_ecr_tags``: 29 of 29 empty flags open, against a limit of 6 for
+  124 events.
+- Test ``top_dr8``: 238 of 238 empty flags open, 213 of them coalesced while
+  the event-order FIFO may or may not have been nearly full, against a limit
+  of 22 for 452 events.
+- Test ``top_dr1``: 647 possible losses against a limit of 34 for 3,434 hits
+  checked (11 certain), and 14 open empty flags against none. With a trigger
+  in every crossing the output backlog reached 263 crossings, so triggered
+  entries stay between their bounds for hundreds of crossings, and the tag
+  pool ran dry although the test declares no tag pressure.
+- Test ``top_expiry``: 54 possible losses against a limit of 8 for 874 hits
+  checked, and no certain loss. The fillers meet entries inside the model's
+  expiry window, which runs from 2 crossings before to 8 after the expiry
+  crossing of the specification, so no edge that finds the buffer full is
+  judged.
+- Test ``top_seu``: one possible loss in 13,165 crossings of traffic at the
+  main density and a latency of 500 crossings, in which one region also
+  filled (one certain loss). The test does not declare buffer pressure, so its
+  limit is zero.
+
 Features not yet built
 ----------------------
 

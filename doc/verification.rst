@@ -28,6 +28,116 @@ The scoreboard checks, in every top-level test:
 - no hit of an untriggered crossing appears
 - events leave in trigger order with consecutive L1IDs
 - no tag is reused before its event closes, within the model's bounds
+- the outcomes left open by those bounds stay within the limits below
+
+Uncertain outcomes
+~~~~~~~~~~~~~~~~~~
+
+The model frees a triggered entry no earlier than the issue of its trigger and
+no later than the last lane word of its event, and an untriggered entry within
+the expiry window of its latency. A leading edge that finds its region's buffer
+full under the latest releases but not under the earliest may or may not have
+been stored. Its hits are possible losses, which the scoreboard accepts both in
+the event and missing from it. In the same way, an event flagged empty while
+the earliest closes leave a tag free but the latest closes do not is accepted,
+and so is a coalesced event while the event-order FIFO may or may not have been
+nearly full. Such an event hides every hit of its crossing.
+
+A test that leaves too many outcomes open would pass without checking them, so
+the summary at the end of every top-level test prints both counts and fails the
+test when either exceeds its limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Open outcome
+     - Limit without pressure
+     - Limit under pressure
+   * - possible losses
+     - 0
+     - 1 % of the hits checked
+   * - empty flags neither required nor forbidden
+     - 0
+     - 5 % of the events checked
+
+A test declares buffer pressure when its stimulus fills region buffers, and
+tag pressure when it runs the tag pool or the event-order FIFO dry. Every other
+test allows none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pressure
+     - Tests
+   * - buffers
+     - ``top_dr1``, ``top_expiry``, ``top_ecr_tags``, ``top_reset`` (latency
+       of 500 crossings after each reset), and the buffer fill of
+       ``top_params_low``, ``top_params_high`` and ``top_latency500``
+   * - tags
+     - ``top_dr8``, ``top_ecr_tags``, the back-pressure part of
+       ``top_watchdog`` and the trigger storm of ``top_params_low``
+
+The limits follow from the release bounds. An entry is certainly held until
+its trigger is issued or its expiry window opens, at least one latency after
+its edge, so an edge that finds the buffer filled within that time is judged.
+Only an edge that meets a full region while one of its entries lies between its
+bounds is left open, and under pressure that should be a small share of the
+hits. A tag in flight is open from the drain of its event's records to its
+trailer on the lane, which takes a few crossings when the output keeps up.
+Empty flags are fewer than hits, so their limit is a larger share of a smaller
+count.
+
+Hits made optional for other reasons are not limited here: a configuration
+write close to the hit, a trigger that may come after the entry expired, and a
+time-walk move that may or may not have happened.
+
+We ran all 25 top-level tests of ``make test`` once each on seed 1, without
+coverage, with these limits. The tests below left
+open outcomes and the other 17 left none. The six that fail do so on these
+limits alone and are listed in the known issues. ``top_reset`` first ran
+without declaring buffer pressure and failed with 12 possible losses. It was
+declared because its latency returns to 500 crossings after each reset, and
+the test passed when run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Possible losses (limit)
+     - Open empty flags (limit)
+     - Result
+   * - ``top_params_low``
+     - 0 (10)
+     - 8 of 8 empty (4)
+     - fails
+   * - ``top_ecr_tags``
+     - 17 (45)
+     - 29 of 29 empty (6)
+     - fails
+   * - ``top_dr8``
+     - 0 (0)
+     - 238 of 238 empty (22)
+     - fails
+   * - ``top_dr1``
+     - 647 (34)
+     - 14 of 14 empty (0)
+     - fails
+   * - ``top_expiry``
+     - 54 (8)
+     - 0 (0)
+     - fails
+   * - ``top_seu``
+     - 1 (0)
+     - 0 (0)
+     - fails
+   * - ``top_watchdog``
+     - 0 (0)
+     - 2 of 46 empty (18)
+     - passes
+   * - ``top_reset``
+     - 12 (14)
+     - 0 (0)
+     - passes
 
 Builds
 ------

@@ -43,6 +43,8 @@ class omr_env;
   bit allow_stale;
   bit allow_coalesced;
   bit trigger_injections;
+  bit buffer_pressure;  // the stimulus fills region buffers
+  bit tag_pressure;  // the stimulus runs the tag pool or the event-order FIFO dry
   string plant;  // scoreboard self-test: tot, missing, untriggered, l1id or tag
   bit planted;
 
@@ -432,11 +434,13 @@ class omr_env;
       omr_log::check(item.empty, $sformatf("%s: coalesced without the empty flag", name));
       omr_log::check(allow_coalesced || entries_high >= EVENT_FIFO_DEPTH - 8,
                      $sformatf("%s: coalesced although at most %0d descriptors can be waiting", name, entries_high));
+      if (entries_low < EVENT_FIFO_DEPTH - 8) model.empty_open++;
     end else begin
       omr_log::check(entries_low < EVENT_FIFO_DEPTH - 8, $sformatf("%s: not coalesced although %0d descriptors are waiting", name, entries_low));
-      if (item.empty && item.recovery != 3)
+      if (item.empty && item.recovery != 3) begin
         omr_log::check(open_high >= num_tags, $sformatf("%s: flagged empty although at most %0d tags can be in use", name, open_high));
-      else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
+        if (open_low < num_tags) model.empty_open++;
+      end else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
     item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
     item.pop_lb = previous_close;
@@ -712,6 +716,9 @@ class omr_env;
   endfunction
 
   function void summary();
+    int losses_allowed;
+    int empties_allowed;
+    model.resolve_all(model.now - 17);
     $display("summary: %0d crossings, %0d resets, %0d events (%0d empty, %0d coalesced), %0d records, %0d hits checked, %0d optional hits seen",
              global_crossing + 1, resets, model.events_checked, model.empty_events, model.coalesced_events, model.records_seen,
              model.hits_checked, model.hits_may_seen);
@@ -719,5 +726,20 @@ class omr_env;
              model.hits_in_triggered, model.hits_lost_in_triggered, model.lost_certain, model.lost_maybe, model.event_latency_max);
     $display("summary: %0d readbacks, %0d status blocks, %0d markers, %0d sensor clusters, %0d trigger frames, %0d frames dropped by the decoder model",
              readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
+
+    // UNCERTAIN OUTCOMES
+    // A hit whose entry may or may not have found room, and an empty flag the
+    // tag and FIFO bounds allowed without requiring it, are accepted unjudged,
+    // so their number is capped.
+    losses_allowed = buffer_pressure ? model.hits_checked * OPEN_LOSS_PERCENT / 100 : 0;
+    empties_allowed = tag_pressure ? model.events_checked * OPEN_EMPTY_PERCENT / 100 : 0;
+    $display("summary: uncertain outcomes, %0d possible losses (bound %0d, buffer pressure %0d), %0d empty flags (bound %0d, tag pressure %0d)",
+             model.lost_maybe, losses_allowed, buffer_pressure, model.empty_open, empties_allowed, tag_pressure);
+    omr_log::check(model.lost_maybe <= losses_allowed,
+                   $sformatf("uncertain outcomes: %0d possible losses against %0d hits checked, bound %0d", model.lost_maybe, model.hits_checked,
+                             losses_allowed));
+    omr_log::check(model.empty_open <= empties_allowed,
+                   $sformatf("uncertain outcomes: %0d empty flags neither required nor forbidden against %0d events checked, bound %0d",
+                             model.empty_open, model.events_checked, empties_allowed));
   endfunction
 endclass

@@ -146,6 +146,7 @@ class omr_model;
   int hits_in_triggered;
   int hits_lost_in_triggered;
   int empty_events;
+  int empty_open;  // empty flags the tag and FIFO bounds allowed but did not require
   int coalesced_events;
   int records_seen;
   int trigger_hist_bins;

@@ -18,6 +18,10 @@ localparam int DI_IDLE_DATA = 33;
 
 typedef bit [MAX_PIX_COLS-1:0] pix_row_t;
 
+// Uncertain outcomes a test may leave, under buffer or tag pressure only
+localparam int OPEN_LOSS_PERCENT = 1;  // of the hits checked
+localparam int OPEN_EMPTY_PERCENT = 5;  // of the events checked
+
 class omr_log;
   static int checks;
   static int errors;

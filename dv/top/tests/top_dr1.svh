@@ -15,6 +15,7 @@
   task automatic test_dr1();
     bench_start();
     wait_lock();
+    env.buffer_pressure = 1;
     write_reg(REG_LATENCY, 100);
     dr1_core_run(env.crossing + 20, 160, 0.02);
     write_reg(REG_LATENCY, 30);

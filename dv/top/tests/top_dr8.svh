@@ -7,6 +7,7 @@
     int kinds[$] = '{TI_ECR, TI_BCR, TI_BCR, TI_ECR, TI_ECR, TI_BCR, TI_ECR};
     bench_start();
     wait_lock();
+    env.tag_pressure = 1;
     write_reg(REG_MARKER_PERIOD, 64);
     write_reg(REG_LINK, 0);
     write_reg(REG_LATENCY, 40);

@@ -14,6 +14,9 @@
     int dry = 0;
     bench_start();
     wait_lock();
+    // about four held entries per region on average, so some regions fill
+    env.buffer_pressure = 1;
+    env.tag_pressure = 1;
     write_reg(REG_MARKER_PERIOD, 64);
     write_reg(REG_LINK, 0);
     write_reg(REG_LATENCY, 24);

@@ -33,6 +33,7 @@
   task automatic test_expiry();
     bench_start();
     wait_lock();
+    env.buffer_pressure = 1;
     expiry_run(16, 16'h005F, 60);
     expiry_run(16, 16'h0056, 60);
     expiry_run(40, 16'h004F, 40);

@@ -3,6 +3,7 @@
   task automatic params_fill(int regions);
     int first = env.crossing + 40;
     int lost_before = env.model.lost_certain;
+    env.buffer_pressure = 1;
     while (env.source.slot_last_crossing(floor_div(first + env.model.latency_now(), 4)) - env.model.latency_now() != first) first++;
     for (int i = 0; i < regions; i++) begin
       int row = 2 * int'(urand(PIXEL_ROWS / 2));
@@ -21,6 +22,7 @@
   task automatic params_storm(int crossings, int hits_per_crossing);
     int first;
     int empty_before = env.model.empty_events;
+    env.tag_pressure = 1;
     write_reg(REG_MARKER_PERIOD, 64);
     write_reg(REG_LINK, 0);
     while (env.link.lane_mode != 0) @(posedge bx_clk);

@@ -33,6 +33,9 @@
   task automatic test_reset();
     bench_start();
     wait_lock();
+    // After each reset the latency is back at 500 crossings, long enough at
+    // twice the main density for some regions to fill.
+    env.buffer_pressure = 1;
     write_reg(REG_LATENCY, 100);
     write_reg(REG_EVENT_LIMIT, 777);
     write_reg(REG_LINK, 1);

@@ -127,6 +127,7 @@
     // token of the full event is then dropped, and the next event's records
     // end it with a tag error while the output is still stalled.
     write_reg(REG_WATCHDOG, LOSS_WATCHDOG);
+    env.tag_pressure = 1;
     watchdog_lanes(0);
     first_flush = env.flushes.size();
     env.sensor.density = density / 4;
