@@ -64,14 +64,16 @@ export OMR_MACRO_CELLS = $(foreach unit,$(OMR_MACROS),omr_$(unit))
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
   $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit).lef)
 export ADDITIONAL_GDS = $(foreach dir,$(OMR_MACRO_RESULTS),$(dir)/6_final.gds)
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_WC.lib)
-OMR_BC_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_BC.lib)
+# Synthesis black-boxes a hardened unit from its RTL, not from its Liberty
+# model, which has no parameters for the instance to set.
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export SYNTH_BLACKBOXES += $(OMR_MACRO_CELLS)
+OMR_MACRO_LIBS = $(foreach unit,$(OMR_MACROS),\
+  $(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_$(1).lib)
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(OMR_BC_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call OMR_MACRO_LIBS,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call OMR_MACRO_LIBS,BC)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 

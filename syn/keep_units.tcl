@@ -5,13 +5,20 @@ if { $::env(DESIGN_NAME) eq "omr_periphery" } {
 }
 
 # HARDENED UNITS
-# A macro is built with the parameters of its parent, and the netlist reader
-# of the flow takes no parameters on a cell, so they are dropped here.
-foreach cell [split [expr {[info exists ::env(OMR_MACRO_CELLS)] ? $::env(OMR_MACRO_CELLS) : ""}]] {
-  if { $cell ne "" } {
-    foreach name {BUFFER_DEPTH NUM_TAGS MAX_LATENCY CORE_COLS} {
-      setparam -unset $name t:$cell
+# A black-boxed unit keeps every parameter of its RTL on the cell, and the
+# netlist reader of the flow takes none, so they are dropped here.
+set listing [file join $::env(OBJECTS_DIR) macro_cells.txt]
+foreach cell [expr {[info exists ::env(OMR_MACRO_CELLS)] ? $::env(OMR_MACRO_CELLS) : ""}] {
+  tee -q -o $listing dump t:$cell
+  set names {}
+  foreach line [split [read [set file [open $listing]]] "\n"] {
+    if { [regexp {^\s*parameter \\(\S+) } $line -> name] } {
+      lappend names $name
     }
+  }
+  close $file
+  foreach name [lsort -unique $names] {
+    setparam -unset $name t:$cell
   }
 }
 
