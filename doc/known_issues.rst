@@ -50,10 +50,6 @@ release of a triggered entry, which leaves most edges of ``top_dr1`` open.
   expiry window, which runs from 2 crossings before to 8 after the expiry
   crossing of the specification, so no edge that finds the buffer full is
   judged.
-- Test ``top_seu``: one possible loss in 13,165 crossings of traffic at the
-  main density and a latency of 500 crossings, in which one region also
-  filled (one certain loss). The test does not declare buffer pressure, so its
-  limit is zero.
 
 Features not yet built
 ----------------------

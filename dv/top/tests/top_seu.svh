@@ -372,6 +372,9 @@
     seu_read_others();
 
     // traffic at the density of the main test, open-ended until the walk ends
+    // The bursts of seu_bursts land on triggered crossings of four cores and
+    // can fill a region buffer under the main traffic.
+    env.buffer_pressure = 1;
     env.sensor.density = density;
     env.sensor.random_on = 1;
     env.trigger_from = env.crossing + 2;
