@@ -14,13 +14,19 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
 fi
 mkdir -p "$OMR_PNR_BUILD"
 
+flow() {
+  make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk" \
+    WORK_HOME="$OMR_PNR_BUILD" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 "$@"
+}
+
 # harden UNIT TARGET: one run of the flow, its log beside the build
 harden() {
   local unit=$1 target=$2
   echo "pnr $unit: started $(date +%T)"
-  if make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk" \
-    WORK_HOME="$OMR_PNR_BUILD" OMR_ROOT="$OMR_ROOT" OMR_UNIT="$unit" OMR_PNR=1 "$target" \
-    >"$OMR_PNR_BUILD/$unit.log" 2>&1; then
+  if flow OMR_UNIT="$unit" "$target" >"$OMR_PNR_BUILD/$unit.log" 2>&1 &&
+    { [ "$target" != generate_abstract ] || flow OMR_UNIT="$unit" run \
+      RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract \
+      >>"$OMR_PNR_BUILD/$unit.log" 2>&1; }; then
     echo "pnr $unit: done $(date +%T)"
   else
     tail -n 20 "$OMR_PNR_BUILD/$unit.log"
@@ -28,6 +34,7 @@ harden() {
     return 1
   fi
 }
+export -f flow
 export -f harden
 
 # MACROS
