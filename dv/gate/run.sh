@@ -154,14 +154,20 @@ case $name in
     if [ $name = gate_top ]; then
       rows=2
       cols=2
-      tests=("main +max_clocks=20000 +triggers=30 +density=0.005" "regs +max_clocks=60000")
+      tests=("main +max_clocks=60000 +triggers=100 +density=0.00094" "regs +max_clocks=60000")
     else
       rows=${GATE_ROWS:-1}
       cols=$(param CORE_COLS "$periphery_params")
       [ -n "$cols" ] || fail "no parameters in syn/config.mk"
-      tests=("main +max_clocks=30000 +triggers=30 +density=0.001")
+      tests=("main +max_clocks=30000 +triggers=30 +density=0.00094")
     fi
     top_params="-GCORE_ROWS=$rows -GCORE_COLS=$cols -GBUFFER_DEPTH=$depth -GNUM_TAGS=$tags -GMAX_LATENCY=$latency"
+
+    # The 56-column chip comes to about 270 MB of C++. Verilator would join
+    # it into one source file per build job, so every file is compiled on its
+    # own, at -O1 as the RTL tests do, to keep each compiler run small.
+    bench_flags=""
+    [ $name = gate_chip ] && bench_flags="--output-groups 0 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"
 
     # SMALL PERIPHERY
     # Both periphery netlists have 56 columns. The flow of make synth with its
@@ -237,12 +243,12 @@ case $name in
       echo "$periphery_files $bench_files $gate_models $root/dv/gate/fakeregfile_128x64.v"
       ls "$root"/dv/top/*.svh "$root"/dv/top/tests/*.svh
     )
-    stamp=$( (cat $sources | sha1sum; echo "$vflags $top_params $library_stamp") | sha1sum | cut -c1-40)
+    stamp=$( (cat $sources | sha1sum; echo "$vflags $bench_flags $top_params $library_stamp") | sha1sum | cut -c1-40)
     if [ "$(cat "$work/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
       rm -rf "$work/obj"
       if ! (
         ulimit -v 16777216
-        verilator --binary $vflags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" --top-module tb_gate_top \
+        verilator --binary $vflags $bench_flags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" --top-module tb_gate_top \
           $top_params -f "$work/rtl.f" $periphery_files $gate_models "$root/dv/gate/fakeregfile_128x64.v" \
           "$library/omr_core.sv" "$library/libomr_core.a" +incdir+"$root/dv/top" +incdir+"$root/dv/top/tests" \
           $bench_files
