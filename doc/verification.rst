@@ -316,12 +316,18 @@ tag bits, so a word stored before a flush fails the check if it ever leaves.
 Gate level
 ----------
 
-``make gate`` runs three benches on the netlists of ``make synth``. It reads
-them from ``build/synth`` or from the folder in ``SYNTH_BUILD``, and
-``OMR_RTL_ROOT`` names the RTL they were made from when that is not the
-working tree. Each bench ends with one line, ``gate NAME: passed`` or ``gate
-NAME: FAILED`` with the reason. It passes only when its bench printed a pass
-after its checks ran, and a missing netlist, tool or parameter fails it.
+``make gate`` runs the gate-level benches on the netlists of ``make synth``, or
+on the routed netlists of ``make pnr`` (``6_final.v``) with
+``GATE_NETLISTS=pnr``. It reads them from ``build/synth`` and ``build/pnr`` or
+from the folders in ``SYNTH_BUILD`` and ``PNR_BUILD``, and ``OMR_RTL_ROOT``
+names the RTL they were made from when that is not the working tree. A layout
+netlist instantiates its macros by module name, so every ``omr_`` cell in it
+brings in the routed netlist of that unit: the core takes its 16 pixel
+regions, and the periphery its end-of-column FIFOs, merge nodes, trigger
+manager and any other unit hardened for it. Each bench ends with one line,
+``gate NAME: passed`` or ``gate NAME: FAILED`` with the reason. It passes only
+when its bench printed a pass after its checks ran, and a missing netlist,
+tool or parameter fails it.
 
 .. list-table::
    :header-rows: 1
@@ -330,22 +336,38 @@ after its checks ran, and a missing netlist, tool or parameter fails it.
      - Netlists and simulator
      - Checks
    * - ``gate_reset``
-     - periphery, Icarus
-     - every output known on each of 400 clocks after a reset from X
+     - periphery and core, Icarus, one run each
+     - every output of the periphery and every control output of the core
+       known on each of 400 clocks after a reset from X
    * - ``gate_upset``
-     - periphery, Icarus, a golden run and an upset run
+     - periphery of ``make synth``, Icarus, a golden and an upset run
      - one copy of every triplicated register flipped under traffic
    * - ``gate_top``
-     - core of ``make synth`` and a periphery of two columns, Verilator
+     - core and a periphery of two columns, Verilator
      - top-level tests ``main`` and ``regs`` at 2 x 2 cores
+   * - ``gate_chip``
+     - periphery and core, Verilator
+     - top-level test ``main`` at 1 x 56 cores
+
+``make gate`` runs ``gate_reset``, ``gate_upset`` and ``gate_top`` on the
+netlists of ``make synth``, and ``gate_reset``, ``gate_top`` and ``gate_chip``
+on those of ``make pnr``. ``gate_upset`` finds the triplicated registers by the
+names of their copy modules, which the flat layout netlists no longer have, so
+it fails on them. The core outputs that count in ``gate_reset`` are the pixel
+configuration, the hit-OR, the column handshake, the lost-hit count, the
+readback valid and the upset flag. The column word and the readback data are
+checked only while their valid is high.
 
 Icarus runs the platform's cell models. Under Verilator 5.052 the table
 primitives of the platform's flop models let a chain of flops advance two
 stages on one clock edge, which showed as ``bx_clk_o`` rising two edges early
-after reset. ``gate_top`` therefore takes clocked models of the two flops the
-netlists use, written from their Liberty functions, together with the
-platform's combinational cells. A netlist with any other sequential cell fails
-to build.
+after reset. ``gate_top`` and ``gate_chip`` therefore take clocked models of
+the two flops the netlists use, written from their Liberty functions, together
+with the platform's combinational cells. A netlist with any other sequential
+cell fails to build. The flow writes the routed netlists without filler, tap
+and decap cells, and the platform's empty models of those cells are read all
+the same. In the routed units listed under Results, clock-tree synthesis and
+repair added no other sequential cell.
 
 Upsets
 ~~~~~~
@@ -384,30 +406,96 @@ which synthesis keeps as a module, rather than decoding the lanes.
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-The periphery of ``make synth`` has 56 columns. Verilator needed 1.7 GB to
-build the core netlist of 80,000 cells, so the periphery of 414,000 cells
-would need far more than the 4 GB a run may take. ``gate_top`` therefore
-synthesizes a periphery of two columns with the same flow and settings and
-redoes it whenever the core netlist is newer. The core takes its row as a
-port, so the core netlist of ``make synth`` sits in all four positions, built
-once as a Verilator library. The matrix level (``omr_matrix``, ``omr_broadcast``,
-``omr_column``, ``omr_column_head``, ``omr_edge_or``, ``omr_hit_or``) and the
-wrappers are RTL. Buffer depth, tag count and latency come from the synthesis
-settings, and the bench checks the column count and the broadcast width of
-both netlists against the RTL.
+Both periphery netlists have 56 columns. ``gate_top`` synthesizes a periphery
+of two columns with the flow and settings of ``make synth``, and redoes it
+whenever the RTL or the synthesis settings change. The core takes its row as a
+port, so the core netlist sits in all four positions, built once as a
+Verilator library that ``gate_chip`` shares. ``gate_chip`` puts the 56-column
+periphery netlist into a chip of one core row (``GATE_ROWS`` sets another
+count) with that library in every position. In the layout periphery the
+end-of-column FIFO and the merge node are one module each, which Verilator
+builds once for all their instances. The bench build may take 16 GB of virtual
+memory and fails beyond that. For the chip every C++ file is compiled on its
+own at ``-O1``, because Verilator would otherwise join the code into one file
+per build job. The matrix level (``omr_matrix``,
+``omr_broadcast``, ``omr_column``, ``omr_column_head``, ``omr_edge_or``,
+``omr_hit_or``) and the wrappers are RTL. Buffer depth, tag count and latency
+come from the synthesis settings, and the bench checks the column count and
+the broadcast width of both netlists against the RTL.
 
 The bench includes the harness of the top-level testbench and those of its
-tests that use ports only. ``main`` runs with 30 triggers at a hit density of
-0.005. The reset test is left out, because at 2 x 2 cores its traffic never
-keeps every part busy, in RTL as well.
+tests that use ports only. ``main`` runs at the hit density of ``top_main``
+(0.00094), with 100 triggers at 2 x 2 cores and 30 at 1 x 56, so that no
+region buffer fills within the latency. The reset test is left out, because at
+2 x 2 cores its traffic never keeps every part busy, in RTL as well.
 
 Results
 ~~~~~~~
 
-``gate_reset`` and ``gate_upset`` ran on the periphery netlist of the RTL with
-the readout flush, whose periphery the later triplication of the broadcast
-registers in the matrix does not change. ``gate_top`` ran on the core netlist
-with the triplicated broadcast register.
+Netlists of ``make synth``
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``gate_reset`` (periphery only, before the core was added) and ``gate_upset``
+ran on the periphery netlist of the RTL with the readout flush, whose periphery
+the later triplication of the broadcast registers in the matrix does not
+change. The first ``gate_top`` run used the core netlist with the triplicated
+broadcast register. The core bench of ``gate_reset`` and the second
+``gate_top`` run used a core netlist of the RTL with the FIFO column as a port,
+made with the flow and settings of ``make synth``, on a machine loaded about
+three times over by layout runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``gate_reset``, periphery
+     - passed
+     - 6 minutes
+     - 4.9 GB, while Icarus reads the periphery
+   * - ``gate_reset``, core
+     - passed
+     - 16 s build, 50 s run
+     - 1.1 GB
+   * - ``gate_upset``
+     - passed, all 1,237 groups flipped during 29 triggers and 1,909 column
+       words, 2,018 clocks equal to the golden run, ``SEU_REGS`` 31 and
+       ``SEU_LOGIC`` 152
+     - 44 minutes for both runs, on a loaded machine
+     - not measured (4.9 GB on the earlier netlist)
+   * - ``gate_top``, first run
+     - passed, ``main`` (30 triggers at 0.005) with 50,898 checks and
+       ``regs`` with 122,446
+     - 16 minutes with synthesis and builds, then 1 minute
+     - 1.8 GB
+   * - ``gate_top``, second run
+     - ``main`` as above failed the limit on open outcomes with 26 possible
+       losses against 47 hits checked, ``regs`` passed with 122,448 checks.
+       ``main`` at 100 triggers and 0.00094 passed with 123,023 checks and 21
+       hits checked.
+     - 2 hours with synthesis and builds at low priority, then under 30 s
+       per test
+     - 1.8 GB
+
+At a density of 0.005 the regions of a 2 x 2 chip fill within the latency of
+500 crossings, so ``main`` ran under buffer pressure that it does not declare,
+and the limits on open outcomes since added to the top-level testbench allow
+none. ``gate_top`` now runs ``main`` at the density of ``top_main``.
+
+Netlists of ``make pnr``
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The routed core and periphery were not finished when this landing closed, so
+no bench has run on them. The routed netlists of the pixel region, the
+end-of-column FIFO, the merge node, the event builder, the formatter, the
+lanes and the loss summation hold only the two modelled flops and no
+physical-only cells. The benches were tried with ``GATE_NETLISTS=pnr`` on
+stand-ins with the hierarchy of the layout netlists. The periphery stand-in
+was synthesized with its eight hardened units as black boxes and joined to the
+routed merge node and to the synthesis netlists of the other seven units. The
+core stand-in was the core netlist of ``make synth`` above.
 
 .. list-table::
    :header-rows: 1
@@ -417,26 +505,26 @@ with the triplicated broadcast register.
      - Wall time
      - Peak memory
    * - ``gate_reset``
-     - passed
-     - 6 minutes
-     - 4.9 GB, while Icarus reads the periphery
-   * - ``gate_upset``
-     - passed, all 1,237 groups flipped during 29 triggers and 1,909 column
-       words, 2,018 clocks equal to the golden run, ``SEU_REGS`` 31 and
-       ``SEU_LOGIC`` 152
-     - 44 minutes for both runs, on a loaded machine
-     - not measured (4.9 GB on the earlier netlist)
+     - passed, periphery and core
+     - 39 minutes, on the loaded machine
+     - 4.8 GB, while Icarus reads the periphery
    * - ``gate_top``
-     - passed, ``main`` with 50,898 checks and ``regs`` with 122,446
-     - 16 minutes with synthesis and builds, then 1 minute
-     - 1.8 GB
+     - as the second run above (the same core netlist)
+     -
+     -
+   * - ``gate_chip``
+     - Verilator built the 1 x 56 chip into 266 MB of C++, with the FIFO as
+       one class. Compilation and the run did not finish.
+     - 22 minutes to Verilate
+     - 5.9 GB to Verilate
 
 ``gate_reset`` tests each output with the XOR of its bits, which is unknown
 when any bit is. Icarus 13.0 can report ``$isunknown`` of a concatenation whose
 width is not a multiple of 32 as unknown when every bit is known, because it
 reads stale bits past the top of the last word. The bench once tested the
 concatenation of all outputs and failed that way on a netlist whose outputs
-were all known.
+were all known. A run of the core bench with the reset never asserted failed
+with the pixel configuration, hit-OR, handshake and upset outputs unknown.
 
 A run that flipped two copies of each group instead of one, made by hand on
 the two-column periphery, failed with outputs that differed from the golden
