@@ -6,7 +6,7 @@ import re
 import sys
 
 UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
-         "periphery"]
+         "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
 CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 
 
