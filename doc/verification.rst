@@ -413,13 +413,12 @@ port, so the core netlist sits in all four positions, built once as a
 Verilator library that ``gate_chip`` shares. ``gate_chip`` puts the 56-column
 periphery netlist into a chip of one core row (``GATE_ROWS`` sets another
 count) with that library in every position. In the layout periphery the
-end-of-column FIFO and the merge node are one module each, which Verilator
-builds once for all their instances. The bench build may take 16 GB of virtual
-memory and fails beyond that. For the chip every C++ file is compiled on its
-own at ``-O1``, because Verilator would otherwise join the code into one file
-per build job. The matrix level (``omr_matrix``,
-``omr_broadcast``, ``omr_column``, ``omr_column_head``, ``omr_edge_or``,
-``omr_hit_or``) and the wrappers are RTL. Buffer depth, tag count and latency
+end-of-column FIFO is one module, which Verilator builds once for its 56
+instances. The bench build may take 16 GB of virtual memory and fails beyond
+that. For the chip every C++ file is compiled on its own at ``-O1``, because
+Verilator would otherwise join the code into one file per build job. The
+matrix level (``omr_matrix``, ``omr_broadcast``, ``omr_column``,
+``omr_column_head``, ``omr_edge_or``, ``omr_hit_or``) and the wrappers are RTL. Buffer depth, tag count and latency
 come from the synthesis settings, and the bench checks the column count and
 the broadcast width of both netlists against the RTL.
 
@@ -473,8 +472,8 @@ three times over by layout runs.
    * - ``gate_top``, second run
      - ``main`` as above failed the limit on open outcomes with 26 possible
        losses against 47 hits checked, ``regs`` passed with 122,448 checks.
-       ``main`` at 100 triggers and 0.00094 passed with 123,023 checks and 21
-       hits checked.
+       ``main`` at 100 triggers and 0.00094, run on the same build, passed
+       with 123,023 checks and 21 hits checked.
      - 2 hours with synthesis and builds at low priority, then under 30 s
        per test
      - 1.8 GB
@@ -495,7 +494,10 @@ physical-only cells. The benches were tried with ``GATE_NETLISTS=pnr`` on
 stand-ins with the hierarchy of the layout netlists. The periphery stand-in
 was synthesized with its eight hardened units as black boxes and joined to the
 routed merge node and to the synthesis netlists of the other seven units. The
-core stand-in was the core netlist of ``make synth`` above.
+core stand-in was the core netlist of ``make synth`` above. Later the core
+netlist of the layout flow after synthesis, which places the pixel region as a
+macro, was run with the 16 routed pixel regions by the command of the core
+bench of ``gate_reset``.
 
 .. list-table::
    :header-rows: 1
@@ -508,13 +510,17 @@ core stand-in was the core netlist of ``make synth`` above.
      - passed, periphery and core
      - 39 minutes, on the loaded machine
      - 4.8 GB, while Icarus reads the periphery
+   * - ``gate_reset``, core of the layout flow
+     - passed
+     - 32 s build, 3 minutes run
+     - 1.1 GB
    * - ``gate_top``
      - as the second run above (the same core netlist)
      -
      -
    * - ``gate_chip``
-     - Verilator built the 1 x 56 chip into 266 MB of C++, with the FIFO as
-       one class. Compilation and the run did not finish.
+     - Verilator turned the 1 x 56 chip into 266 MB of C++, with the FIFO as
+       one class. It was not compiled or run.
      - 22 minutes to Verilate
      - 5.9 GB to Verilate
 
