@@ -327,7 +327,8 @@ regions, and the periphery its end-of-column FIFOs, merge nodes, trigger
 manager and any other unit hardened for it. Each bench ends with one line,
 ``gate NAME: passed`` or ``gate NAME: FAILED`` with the reason. It passes only
 when its bench printed a pass after its checks ran, and a missing netlist,
-tool or parameter fails it.
+tool or parameter fails it. ``gate_reset`` runs the core first and still runs
+a unit whose netlists it finds when those of the other are missing.
 
 .. list-table::
    :header-rows: 1

@@ -70,21 +70,38 @@ unit_netlists() {
     case $seen in *" $part "*) continue ;; esac
     seen="$seen$part "
     file=$results/$part/base/$stage
-    [ -f "$file" ] || fail "no $part netlist $stage, run make $netlists first"
+    if [ ! -f "$file" ]; then
+      missing="no $part netlist $stage, run make $netlists first"
+      return 1
+    fi
     unit_files="$unit_files $file"
     [ "$netlists" = pnr ] && queue+=($(grep -oE '^\s*omr_[A-Za-z0-9_]+\s' "$file" | tr -d ' \t' | sort -u))
   done
+  return 0
 }
 
+# gate_reset takes each unit it finds and fails for the other afterwards.
+periphery_files=""
+core_files=""
 if [ "$name" != gate_top ]; then
-  unit_netlists periphery
-  periphery_files=${unit_files# }
-  periphery=${periphery_files%% *}
+  if unit_netlists periphery; then
+    periphery_files=${unit_files# }
+    periphery=${periphery_files%% *}
+  elif [ "$name" != gate_reset ]; then
+    fail "$missing"
+  else
+    echo "gate_reset periphery: $missing"
+  fi
 fi
 if [ "$name" != gate_upset ]; then
-  unit_netlists core
-  core_files=${unit_files# }
-  core=${core_files%% *}
+  if unit_netlists core; then
+    core_files=${unit_files# }
+    core=${core_files%% *}
+  elif [ "$name" != gate_reset ]; then
+    fail "$missing"
+  else
+    echo "gate_reset core: $missing"
+  fi
 fi
 
 case $name in
@@ -92,12 +109,16 @@ case $name in
   # RESET FROM X
   gate_reset)
     failed=""
-    for unit in periphery core; do
+    for unit in core periphery; do
       bench=tb_gate_reset
       files=$periphery_files
       if [ $unit = core ]; then
         bench=tb_gate_reset_core
         files=$core_files
+      fi
+      if [ -z "$files" ]; then
+        failed="$failed $unit netlist"
+        continue
       fi
       if ! iverilog -g2012 -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" "$root/dv/gate/$bench.sv" \
         "$root/dv/gate/fakeregfile_128x64.v" $files $cell_models "$cells/empty.v" >"$work/${unit}_build.log" 2>&1; then
