@@ -100,6 +100,9 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_PLACEMENT_TCL = $(OMR_ROOT)/syn/place_macros.tcl
 export IO_CONSTRAINTS = $(OMR_ROOT)/syn/place_pins.tcl
 export PLACE_DENSITY = 0.50
+# At about 1 % of standard cells the density penalty of global placement
+# starts so low that the spreading stalls near 58 % overflow.
+export GLOBAL_PLACEMENT_ARGS = -init_density_penalty 0.001
 endif
 
 # TIMING REPAIR
