@@ -58,19 +58,12 @@ Features not yet built
   exists. Hold at the fast corner fails by 19 ps into the block-FIFO macro
   before clock-tree synthesis (``make synth``), which hold repair after the
   clock tree is expected to fix.
-- ``gate_top`` runs a periphery of two columns synthesized with the settings
-  of ``make synth``, because the periphery netlists have 56 columns, and
-  ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under
-  Verilator 5.052 the platform's flop models let a chain of flops advance two
-  stages on one edge, so both use flop models written from the Liberty
-  functions. Icarus peaks at 4.9 GB while it reads a 56-column periphery.
-- No gate-level bench has run on the routed core or periphery of ``make pnr``,
-  because neither was finished when this landing closed. ``gate_reset`` passed
-  on stand-ins with their hierarchy, and ``gate_chip`` on such a stand-in was
-  Verilated in 5.9 GB but not compiled or run.
-- ``gate_upset`` runs on the netlists of ``make synth`` only, because the
-  layout netlists are flat and keep no copy modules to find the triplicated
-  registers by. The routed matrix of 8 x 8 cores is not simulated.
+- ``gate_top`` runs a periphery of two columns synthesized with the same
+  settings, because Verilator cannot build the 56-column periphery netlist
+  within 4 GB. Under Verilator 5.052 the platform's flop models let a chain of
+  flops advance two stages on one edge, so ``gate_top`` uses flop models written
+  from the Liberty functions. Icarus peaks at 4.9 GB while it reads the
+  56-column periphery netlist.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

@@ -127,9 +127,10 @@ Benches
      - inefficiency in triggered crossings at the design point and 1.5 times
        the rate
    * - ``tb_perf_top``
-     - ``omr_top`` at 8 x 8 and 48 x 2 cores
-     - hits of triggered crossings read out of the chip, column timing against
-       the link model
+     - ``omr_top`` at 8 x 8 and 48 x 2 cores, and at 8 x 8 cores with 1.5
+       times the rate
+     - hits of triggered crossings read out of the chip, their losses by
+       cause, column timing against the link model
    * - ``tb_perf_link``
      - ``omr_periphery`` (full size, 8 x 8 and 48 x 2)
      - link payload, truncation, latency, loss at 1.5 times the rate
@@ -150,15 +151,44 @@ the buffer full.
 
 ``tb_perf_top`` runs the chip with the cluster source on every pixel and the
 command stream of the link bench. It decodes the lanes and looks up every hit
-of a triggered crossing in its event, so hits lost anywhere count. A short run
-of 100 triggers gives its speed. ``make perf`` can split each chip size into
-segments with seeds 1, 2 and so on (``PERF_TOP_SEGMENTS`` and
-``PERF_TOP_TRIGGERS``, also per size), which run side by side with equal
-shares of the triggers and are merged into one figure. Counts are summed,
-maxima are taken and the latency percentiles come from the merged histogram.
-A segment that does not finish, fails or misses a field makes the figure a
-miss, and the matrix model repeats the same segments. A run of fewer than
-20,000 triggers is reported as a miss.
+of a triggered crossing in its event, so hits lost anywhere count. ``make
+perf`` runs it at the design point at 8 x 8 and 48 x 2 cores, and at 8 x 8
+cores with 1.5 times the hit rate, 1 MHz of triggers and latency 500. Each run
+is split into segments whose seeds count up from a first seed
+(``PERF_TOP_SEGMENTS``, ``PERF_TOP_TRIGGERS`` and ``PERF_TOP_FIRST_SEED``, or
+the same names ending in ``_8x8``, ``_48x2`` or ``_raised`` for one run). The
+segments run side by side with equal shares of the triggers and are merged
+into one figure. Counts are summed, maxima are taken and the latency
+percentiles come from the merged histogram. A segment that does not finish,
+fails or misses a field makes the figure a miss, and the matrix model repeats
+the same segments. A run of fewer than 20,000 triggers is reported as a miss.
+
+The bench cannot look inside the core, which is a Verilator library, so it
+gives each missing hit a cause with its own copy of the buffer rule of
+``tb_perf_buffer``, applied to the hits it puts on the pixels. An entry of a
+triggered crossing is held from its trigger broadcast until its record crosses
+the column interface, and every other entry until expiry. A missing hit is
+counted as follows.
+
+- It was lost to region overflow when the rule refused its entry, or refused
+  the follower that would have moved it back by time-walk association.
+- The loss was drain-busy when the full buffer held an entry whose trigger had
+  been broadcast and which had not yet been read. The bench also counts the
+  losses in which that entry was past its expiry, so that it would have left
+  without the trigger.
+- Every other missing hit was lost after the regions, in the drain, column
+  buffers, merge tree, event builder, formatter or lanes. Hits missing from an
+  event flagged as truncated are counted apart. An event without a tag counts
+  all its hits as lost after the regions.
+
+The rule is checked against the chip. Every column reports its lost leading
+edges to the periphery (``col_lost``), a few clocks after their crossing. At
+every crossing and in every column, the chip's running count may not exceed
+the rule's, and it must have reached the rule's count of ``(CORE_ROWS + 19) / 8
++ 1`` crossings before. Each column and crossing that breaks this is counted,
+and so is every hit that the rule lost but the chip read out. Both counts must
+be zero for the figures of the run to pass. The trigger broadcasts are matched
+to the events by their stamp.
 
 The link bench drives the command input with sync frames and then one frame
 per four crossings, a trigger frame whenever one of its four crossings is
@@ -244,11 +274,21 @@ Results
      - 20,000 events complete, none empty or truncated, payload 67.2 %
      - periphery, 20,000 triggers
      - pass
+   * - 1.5 x design rate, RTL chip after the regions
+     - nothing lost but flagged truncations, 20,000 triggers
+     - no hit lost after the regions, no event flagged (22,345 hits)
+     - ``omr_top`` at 8 x 8 cores, 4,000 triggers in two segments
+     - miss, too few triggers
    * - 1.5 x design rate, region buffers
      - nothing lost but flagged truncations
      - 0.043 % of the hits of triggered crossings lost to overflow (2,072 of
        4,801,554)
      - region model, 20,000 triggers
+     - miss
+   * - 1.5 x design rate, region buffers of the RTL chip
+     - nothing lost but flagged truncations
+     - 0.031 % (7 of 22,345 hits), none drain-busy
+     - ``omr_top`` at 8 x 8 cores, 4,000 triggers in two segments
      - miss
 
 The errors of the region runs are standard errors over ten batches. The
@@ -271,11 +311,11 @@ found the buffer full. The hits lost from triggered crossings are counted
 only in the loss counter, which the status block reports, and no event is
 flagged, so the target is missed there.
 
-The RTL chip runs decoded every event, with no extra hit, wrong ToT, flagged
-event or failed assertion. Each size lost one hit of a tagged event (8 x 8 in
-its first segment, 48 x 2 in its third), which is what the region model's
-0.0035 % predicts. The bench counts them but does not name their cause. No
-column was stalled. Every one of the 160,000 column tokens of the 8 x 8 chip
+The RTL chip runs at the design point decoded every event, with no extra hit,
+wrong ToT, flagged event or failed assertion. Each size lost one hit of a
+tagged event (8 x 8 in its first segment, 48 x 2 in its third), which is what
+the region model's 0.0035 % predicts. The bench of those runs counted them
+but did not yet name their cause. No column was stalled. Every one of the 160,000 column tokens of the 8 x 8 chip
 came exactly when the link model would have sent it. Of the 16,000 tokens of
 the 48-core columns, 20 came up to 6 clocks later, so the full-size link runs
 used a column delay of 126 clocks. Repeated with the same segments, the link
@@ -284,14 +324,38 @@ model gave p50, p999 and largest latencies of 375, 475 and 525 ns at 8 x 8
 750 ns), and payloads of 4.03 % and 4.64 % against the chip's 4.07 % and
 4.58 %.
 
+The run at 1.5 times the rate has segments with seeds 1 and 2 of 2,000
+triggers each, started by hand with the plusargs of ``make perf`` and merged
+with its merge script. Every event was decoded with no extra hit, wrong ToT,
+flagged event or failed assertion. The chip lost 341 leading edges to full
+region buffers over all crossings, and its lost-hit outputs agreed with the
+bench's buffer rule in every column and crossing. Seven of them were hits of
+triggered crossings, and every hit missing from an event was one of them.
+None was drain-busy, because the 8 x 8 chip reads an event out within 525 ns
+(payload 4.7 %, no column stall), so no full buffer held an entry waiting for
+its read. The full-size matrix drains far more slowly, and for it the region
+model, which holds a triggered entry for 160 crossings, is the better figure.
+
 Not run
 -------
 
-- The inefficiency at 48 x 2 cores was measured over 8,000 triggers, because
-  the chip simulates at about 170 clocks per second at that size and 20,000
-  triggers take about 10 core-hours.
-- The region occupancy caused by column back-pressure at 1.5 times the rate
-  was not measured.
+- The inefficiency at 48 x 2 cores stays at the 8,000 triggers of seeds 1 to
+  4, run in the earlier landing. Seeds 5 to 10, 2,000 triggers each, were
+  started in this landing on its RTL, with the plusargs of ``make perf``. The
+  machine was shared with layout runs of higher priority, and after two hours
+  and ten minutes each segment had had about 26 minutes of CPU time of the
+  more than an hour it needs. Seeds 7 to 10 were stopped then, so that the
+  other two could finish, and seeds 5 and 6 did not finish either by the time
+  the results were due.
+- The run at 1.5 times the rate has 4,000 of its 20,000 triggers, for the same
+  reason. Segments with seeds 3 to 8 (1,000 triggers each) were started later
+  and stopped unfinished.
+- The drain-busy share of the full-size matrix at 1.5 times the rate was not
+  measured, and neither was the region occupancy caused by column
+  back-pressure.
+- ``scripts/perf.sh`` was not run as a whole in this landing. The reading of
+  the chip logs in its ``top`` section was checked with recorded segment logs
+  in place of the simulations.
 
 Simulation build and speed
 --------------------------
@@ -563,16 +627,208 @@ column and five in the core.
 Gate level
 ~~~~~~~~~~
 
-``make gate`` runs three benches on the netlists of ``make synth``: the
-periphery's reset from X, one upset in every triplicated register group of the
-periphery under traffic, and top-level tests on a 2 x 2 chip built from the
-core netlist. The benches and their results are in the verification plan.
+``make gate`` runs three benches on the netlists of ``make synth``: the reset
+of the periphery and the core from X, one upset in every triplicated register
+group of the periphery under traffic, and top-level tests on a 2 x 2 chip
+built from the core netlist. With ``GATE_NETLISTS=pnr`` it takes the routed
+netlists of ``make pnr`` instead and runs the reset bench, the 2 x 2 chip and
+``gate_chip``, the 56-column periphery with a row of 56 cores. The benches and
+their results are in the verification plan.
 
 Layout
 ~~~~~~
 
-The periphery is about 436,000 cells, 70 % of them in the end-of-column
-FIFOs, plus four register-file macros. A 64 x 64 matrix holds 64 cores, or
-about 5.3 million cells and 0.50 million flops, and the full matrix about
-224 million cells, so the core is best hardened once and placed as a macro
-rather than flattened into the matrix.
+``make pnr`` lays the chip out with the OpenROAD flow scripts (platform
+asap7), one unit per run, from the configuration and SDC of ``make synth``.
+The layout is hierarchical, because a run of about 60,000 cells needs some
+18 GB and the matrix holds millions. A hardened unit enters its parent as a
+macro, through the abstract and the WC and BC timing models that the flow
+writes for it.
+
+.. list-table:: Levels of ``make pnr``
+   :header-rows: 1
+
+   * - Level
+     - Macros
+     - Floorplan
+   * - pixel region, end-of-column FIFO, merge node, trigger manager,
+       register file, event builder, formatter, lanes, loss sum
+     - none
+     - 40 % of the core area in cells after synthesis, 2 um margin
+   * - core
+     - 16 pixel regions on a 4 x 4 grid at 92 um
+     - 390 x 390 um
+   * - matrix at 8 x 8 cores
+     - 64 cores at the 400 um pitch
+     - 3,210 x 3,400 um, column heads, spine stations and hit-OR chain in a
+       200 um strip under the columns
+   * - periphery at full size
+     - 56 end-of-column FIFOs under their columns, 55 merge nodes between the
+       columns they join, the other six units in a row near the merge root
+     - 22,400 x 300 um, the column interface on the top edge under each
+       column
+
+Notes on the set-up:
+
+- The core is 390 x 390 um on the 400 um pitch of the matrix. The 10 um
+  channels between neighbouring cores carry the column bus from core to core
+  and the power grid, because the router of the matrix cannot pass over a core
+  that uses every routing layer.
+- The per-pixel ports of the matrix (discriminator inputs and analog settings)
+  end on the front ends inside each core's footprint. The matrix run removes
+  them from its top after reading the RTL, so they stay pins of the core
+  macros and are not routed to the matrix edge.
+- Every data input of a unit has a minimum arrival of 30 ps, which is inside
+  the unit's own clock insertion delay. Hold repair therefore buffers most
+  input bits of the small units, and the flow's limit of one buffer per five
+  cells is raised. This roughly doubles a merge node (963 logic cells, 746
+  hold buffers). The parent times the same paths again through the macro
+  models, with the real arrival from its own clock tree.
+- The end-of-column FIFO takes its column as a static input, so one hardened
+  FIFO serves all 56 columns.
+- ``scripts/pnr_report.py`` reads the reports of each run: routed nets and the
+  slack of each corner from a report written at the end of the run, the DRC
+  count, cells, area and utilization from the flow's metrics, and run time and
+  peak memory from the stage logs. A missing report, a missing line or a line
+  it cannot parse fails the unit.
+
+Results
+^^^^^^^
+
+The table is the output of ``scripts/pnr_report.py`` after the runs of this
+landing (``make pnr`` run unit by unit in a copy of the repository). Slacks
+are in ps, with the total negative slack in parentheses. Cells are the
+standard cells of the unit's own level without fill, so a macro's cells are
+not counted again in its parent. Run time is the sum of the stage logs of the
+last run of each stage, and memory the largest peak of a stage.
+
+.. list-table:: Layout results of ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Util.
+     - Nets routed
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Minutes
+     - Peak GB
+   * - pixel region
+     - 5,820
+     - 679
+     - 42.8 %
+     - 5,462 of 5,462
+     - 0
+     - 7 (0)
+     - 28 (0)
+     - 284 (0)
+     - 9 (0)
+     - 137
+     - 2.5
+   * - end-of-column FIFO
+     - 6,191
+     - 808
+     - 43.5 %
+     - 5,740 of 5,740
+     - 0
+     - 379 (0)
+     - 45 (0)
+     - 456 (0)
+     - 14 (0)
+     - 129
+     - 3.5
+   * - merge node
+     - 2,388
+     - 268
+     - 52.7 %
+     - 2,377 of 2,377
+     - 0
+     - 170 (0)
+     - 17 (0)
+     - 366 (0)
+     - 4 (0)
+     - 34
+     - 1.6
+   * - register file
+     - 13,750
+     - 1,762
+     - 47.2 %
+     - 13,032 of 13,032
+     - 0
+     - 750 (0)
+     - 45 (0)
+     - 1,282 (0)
+     - 11 (0)
+     - 96
+     - 4.2
+   * - event builder
+     - 4,524
+     - 572
+     - 48.5 %
+     - 4,336 of 4,336
+     - 0
+     - 892 (0)
+     - 18 (0)
+     - 1,390 (0)
+     - 8 (0)
+     - 41
+     - 3.2
+   * - formatter
+     - 7,915
+     - 963
+     - 46.6 %
+     - 7,625 of 7,625
+     - 0
+     - 845 (0)
+     - 49 (0)
+     - 1,339 (0)
+     - 17 (0)
+     - 57
+     - 2.7
+   * - lanes
+     - 9,683
+     - 1,251
+     - 44.5 %
+     - 9,030 of 9,030
+     - 0
+     - 1,014 (0)
+     - 61 (0)
+     - 1,429 (0)
+     - 15 (0)
+     - 63
+     - 3.3
+   * - loss sum
+     - 8,689
+     - 1,051
+     - 56.7 %
+     - 8,878 of 8,878
+     - 0
+     - 1,110 (0)
+     - 38 (0)
+     - 1,482 (0)
+     - 4 (0)
+     - 43
+     - 2.5
+
+Every unit in the table meets the sign-off rule: every net routed, no DRC
+violation, no negative setup slack at WC and no negative hold slack at BC.
+The pixel region has the least margin, 7 ps of setup at WC, on a path from
+its read-tag input, whose input delay takes 40 % of the period.
+
+Not run or not finished:
+
+- The trigger manager and the core had not finished when these figures were
+  taken (see the known issues).
+- The periphery and the matrix at 8 x 8 cores were not run, because their
+  macros were not all finished.
+
+The units were laid out from the RTL of the start of this landing. The RTL of
+the pixel region, the end-of-column FIFO, the merge node, the trigger manager,
+the register file, the event builder, the formatter, the lanes and the loss
+sum was then changed by refactoring. Each of them was proved equivalent to the
+landed RTL with Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct``
+on the flattened units).

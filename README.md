@@ -47,18 +47,19 @@ The specification is `doc/interface.rst`. The register header is
 ## Running
 
 The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang,
-SymbiYosys and Python 3. `make synth` and `make gate` also need the OpenROAD
-flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
+SymbiYosys and Python 3. `make synth`, `make pnr` and `make gate` also need
+the OpenROAD flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
 
 ```
 make lint      # slang at full size and 64 x 64, Verilator -Wall by level
 make elab      # Yosys elaboration checks, hierarchy level by level
 make test      # unit and top-level tests, with coverage collected
-make test-top  # the top-level tests at 192 x 224 (not in CI)
+make test-top  # the long top-level tests at 192 x 224 (not in CI)
 make coverage  # line, branch and cover-point coverage of the last make test
 make formal    # SymbiYosys proofs
 make mutants   # the drawn one-line faults against their tests
 make synth     # ASAP7 synthesis and timing per unit at both corners (not in CI)
+make pnr       # hierarchical ASAP7 layout with sign-off report (not in CI)
 make gate      # gate-level reset, upset and top-level benches on the netlists (not in CI)
 make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 ```
@@ -67,7 +68,15 @@ CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
 lane beside it. Every target runs even after another has failed, and the run
 fails if any of them did. `make perf` installs SciPy from PyPI for the loss
-model. `make pnr` does not exist yet.
+model.
+
+`make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
+(8 x 8 cores). It hardens the pixel region, the end-of-column FIFO, the merge
+node, the trigger manager, the register file, the event builder, the
+formatter, the lanes and the loss sum as macros, places 16 pixel regions in
+the core and 64 cores in the matrix, and places the periphery's macros in a
+strip under the 56 columns. `scripts/pnr_report.py` reads each run's reports
+into one table.
 
 The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
 would otherwise schedule every core instance on its own, and its hierarchical
@@ -99,7 +108,8 @@ this landing. The conditions and limits of every run are in
 | Region overflow against the loss model, 2.5x / 3.125x / 3.625x | within 25 % | -5.3 % / -7.7 % / -6.8 % (128 RTL regions, 60,000 crossings) |
 | Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
 | 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay of 126 clocks calibrated on RTL columns) |
-| 1.5 times the design rate | only flagged truncations lost | periphery: nothing lost, payload 67.2 %; region model: 0.043 % of triggered hits lost to region overflow (missed) |
+| 1.5 times the design rate, after the regions | only flagged truncations lost, 20,000 triggers | nothing lost: RTL chip at 8 x 8 cores (22,345 hits, 4,000 triggers, short of 20,000) and full-size periphery (20,000 events complete, payload 67.2 %) |
+| 1.5 times the design rate, region buffers (the strict reading) | only flagged truncations lost | 0.031 % of triggered hits on the RTL chip at 8 x 8 cores (7 of 22,345, none drain-busy); 0.043 % in the region model of the full matrix (missed) |
 
 The periphery runs use a model of the matrix at the column interface, with its
 column delay calibrated against RTL columns. The RTL chip is run in segments
@@ -113,5 +123,12 @@ in `doc/known_issues.rst`.
 `make synth` met setup at 320 MHz at both corners for every unit it covers
 (worst slack +335 ps in the core at the slow corner). A core is 83,159 cells,
 6.5 % of its 400 x 400 um footprint, and hold at the fast corner fails by
-19 ps into the block-FIFO macro before clock-tree synthesis. Known issues, including everything not yet built or
-measured, are listed in `doc/known_issues.rst`.
+19 ps into the block-FIFO macro before clock-tree synthesis.
+
+`make pnr` laid out eight of its nine macros in this landing, each with every
+net routed, no DRC violation, no negative setup slack at the slow corner and
+no negative hold slack at the fast corner (table in `doc/performance.rst`).
+The trigger manager and the core were not finished, so the periphery and the
+matrix have not been laid out, and the block is not yet a release. Known
+issues, including everything not yet built or measured, are listed in
+`doc/known_issues.rst`.
