@@ -8,11 +8,13 @@ runs in ``make test`` and is reported, but does not fail the run.
 Missed targets
 --------------
 
-- At 1.5 times the design rate the region model loses 0.043 % of the hits of
-  triggered crossings to region overflow (``make perf``). They show in the
-  lost-hit counter only, not as a flag in the event, so the target of nothing
-  lost except flagged truncations is missed. A deeper region buffer or a flag
-  for events of a crossing with lost hits would be needed.
+- At 1.5 times the design rate, hits of triggered crossings are lost to
+  region overflow: 0.043 % in the region model of the full matrix and 0.031 %
+  (7 of 22,345 hits, 4,000 triggers) on the RTL chip at 8 x 8 cores (``make
+  perf``). They show in the lost-hit counter only, not as a flag in the event,
+  so the strict reading of the target, nothing lost except flagged
+  truncations, is missed. Nothing was lost after the regions. A deeper region
+  buffer or a flag for events of a crossing with lost hits would be needed.
 
 Coverage
 --------
@@ -58,12 +60,19 @@ Features not yet built
   exists. Hold at the fast corner fails by 19 ps into the block-FIFO macro
   before clock-tree synthesis (``make synth``), which hold repair after the
   clock tree is expected to fix.
-- ``gate_top`` runs a periphery of two columns synthesized with the same
-  settings, because Verilator cannot build the 56-column periphery netlist
-  within 4 GB. Under Verilator 5.052 the platform's flop models let a chain of
-  flops advance two stages on one edge, so ``gate_top`` uses flop models written
-  from the Liberty functions. Icarus peaks at 4.9 GB while it reads the
-  56-column periphery netlist.
+- ``gate_top`` runs a periphery of two columns synthesized with the settings
+  of ``make synth``, because the periphery netlists have 56 columns, and
+  ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under
+  Verilator 5.052 the platform's flop models let a chain of flops advance two
+  stages on one edge, so both use flop models written from the Liberty
+  functions. Icarus peaks at 4.9 GB while it reads a 56-column periphery.
+- No gate-level bench has run on the routed core or periphery of ``make pnr``,
+  because neither was finished when this landing closed. ``gate_reset`` passed
+  on stand-ins with their hierarchy, and ``gate_chip`` on such a stand-in was
+  Verilated in 5.9 GB but not compiled or run.
+- ``gate_upset`` runs on the netlists of ``make synth`` only, because the
+  layout netlists are flat and keep no copy modules to find the triplicated
+  registers by. The routed matrix of 8 x 8 cores is not simulated.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
@@ -115,4 +124,7 @@ Checks with reduced scope
   475 s of simulation after a 258 s build).
 - The inefficiency on the RTL chip at 48 x 2 cores was measured over 8,000
   triggers in four segments, because 20,000 take about 10 core-hours at 170
-  clocks per second. The 8 x 8 chip was run over 20,000 triggers.
+  clocks per second. The six further segments started in this landing did not
+  finish on the shared machine. The 8 x 8 chip was run over 20,000 triggers.
+- The RTL chip at 1.5 times the design rate was run over 4,000 of its 20,000
+  triggers, for the same reason.
