@@ -100,8 +100,11 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export MACRO_PLACEMENT_TCL = $(OMR_ROOT)/syn/place_macros.tcl
 export IO_CONSTRAINTS = $(OMR_ROOT)/syn/place_pins.tcl
 export PLACE_DENSITY = 0.50
-# At about 1 % of standard cells the density penalty of global placement
-# starts so low that the spreading stalls near 58 % overflow.
+# At about 1 % of standard cells the timing- and routability-driven modes of
+# global placement stalled the spreading near 58 % overflow in the core, and
+# neither mode has anything to gain at that density.
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
 export GLOBAL_PLACEMENT_ARGS = -init_density_penalty 0.001
 endif
 
