@@ -122,9 +122,10 @@ Checks with reduced scope
   on the loaded development machine, which would take the test lane of CI past
   its half hour. Both were run once in this landing and passed (402 s and
   475 s of simulation after a 258 s build).
-- The inefficiency on the RTL chip at 48 x 2 cores was measured over 8,000
-  triggers in four segments, because 20,000 take about 10 core-hours at 170
-  clocks per second. The six further segments started in this landing did not
-  finish on the shared machine. The 8 x 8 chip was run over 20,000 triggers.
+- The inefficiency on the RTL chip at 48 x 2 cores was measured over 12,000
+  triggers in six segments, four of them from the earlier landing, because
+  20,000 take about 10 core-hours at 170 clocks per second. Of the six
+  segments started in this landing, four were stopped unfinished on the
+  shared machine. The 8 x 8 chip was run over 20,000 triggers.
 - The RTL chip at 1.5 times the design rate was run over 4,000 of its 20,000
   triggers, for the same reason.

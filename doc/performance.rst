@@ -241,8 +241,9 @@ Results
      - pass
    * - inefficiency on the RTL chip, 48 x 2 cores
      - below 0.1 %, 20,000 triggers
-     - 0.0022 % (1 of 45,021 hits)
-     - ``omr_top``, 8,000 triggers in four segments
+     - 0.0015 % (1 of 67,732 hits)
+     - ``omr_top``, 12,000 triggers in six segments, seeds 1 to 4 from the
+       earlier landing and 5 and 6 from this one, counts summed
      - miss, too few triggers
    * - region overflow at 2.5 x
      - within 25 % of the model
@@ -324,6 +325,12 @@ model gave p50, p999 and largest latencies of 375, 475 and 525 ns at 8 x 8
 750 ns), and payloads of 4.03 % and 4.64 % against the chip's 4.07 % and
 4.58 %.
 
+Seeds 5 and 6 of the 48 x 2 chip ran on the RTL of this landing and lost
+none of their 22,711 hits. Of their 8,000 tokens of the 48-core columns, 5
+came up to 2 clocks later than the link model, within the delay the
+full-size link runs already use. The figure in the table sums their counts
+with those of seeds 1 to 4.
+
 The run at 1.5 times the rate has segments with seeds 1 and 2 of 2,000
 triggers each, started by hand with the plusargs of ``make perf`` and merged
 with its merge script. Every event was decoded with no extra hit, wrong ToT,
@@ -339,14 +346,12 @@ model, which holds a triggered entry for 160 crossings, is the better figure.
 Not run
 -------
 
-- The inefficiency at 48 x 2 cores stays at the 8,000 triggers of seeds 1 to
-  4, run in the earlier landing. Seeds 5 to 10, 2,000 triggers each, were
-  started in this landing on its RTL, with the plusargs of ``make perf``. The
-  machine was shared with layout runs of higher priority, and after two hours
-  and ten minutes each segment had had about 26 minutes of CPU time of the
-  more than an hour it needs. Seeds 7 to 10 were stopped then, so that the
-  other two could finish, and seeds 5 and 6 did not finish either by the time
-  the results were due.
+- The inefficiency at 48 x 2 cores has 12,000 of its 20,000 triggers. Seeds
+  5 to 10, 2,000 triggers each, were started in this landing with the
+  plusargs of ``make perf``. The machine was shared with layout runs of
+  higher priority, and after two hours and ten minutes each segment had had
+  about 26 of the 70 minutes of CPU time it needs. Seeds 7 to 10 were stopped
+  then, so that seeds 5 and 6 could finish before the results were due.
 - The run at 1.5 times the rate has 4,000 of its 20,000 triggers, for the same
   reason. Segments with seeds 3 to 8 (1,000 triggers each) were started later
   and stopped unfinished.

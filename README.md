@@ -95,7 +95,7 @@ this landing. The conditions and limits of every run are in
 
 | Target | Required | Measured |
 |---|---|---|
-| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0013 % on the RTL chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers); 0.0022 % at 48 x 2 cores (1 of 45,021 hits, 8,000 triggers, short of 20,000); 0.0035 % in the statistical region model |
+| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0013 % on the RTL chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers); 0.0015 % at 48 x 2 cores (1 of 67,732 hits, 12,000 triggers, short of 20,000: seeds 1 to 4 from the earlier landing and 5 and 6 from this one, counts summed); 0.0035 % in the statistical region model |
 | Region overflow against the loss model, 2.5x / 3.125x / 3.625x | within 25 % | -5.3 % / -7.7 % / -6.8 % (128 RTL regions, 60,000 crossings) |
 | Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
 | 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay of 126 clocks calibrated on RTL columns) |
