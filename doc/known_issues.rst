@@ -16,14 +16,6 @@ Missed targets
   truncations, is missed. Nothing was lost after the regions. A deeper region
   buffer or a flag for events of a crossing with lost hits would be needed.
 
-Coverage
---------
-
-- Coverage ``user``: the cover point ``c_size_192x224`` of the top-level
-  testbench is hit only by ``top_large`` and ``top_large_event``, which run in
-  ``make test-top`` and not in ``make test`` (see below), so ``make coverage``
-  reports 31 of 32 cover points.
-
 Failing tests
 -------------
 
@@ -56,10 +48,34 @@ release of a triggered entry, which leaves most edges of ``top_dr1`` open.
 Features not yet built
 ----------------------
 
-- ``make pnr`` does not exist, so no placement, routing or post-layout timing
-  exists. Hold at the fast corner fails by 19 ps into the block-FIFO macro
-  before clock-tree synthesis (``make synth``), which hold repair after the
-  clock tree is expected to fix.
+- ``make pnr`` has laid out eight of its nine macros, each meeting the
+  sign-off rule (routed, no DRC violation, no negative setup slack at WC or
+  hold slack at BC). The trigger manager and the core were still running
+  when this landing closed, so the periphery and the matrix at 8 x 8 cores,
+  which place them, were not laid out, and the release rule of ``make pnr``
+  is not met. On the shared machine a macro took 35 to 140 minutes, and four
+  detailed routes were killed by the kernel for lack of memory when eight
+  ran beside the test builds (peaks of 2.5 to 6 GB each). The first run of
+  the core stopped in the power grid, because the flow's abstract of the pixel
+  region hid its power pins. ``make pnr`` now runs three macros at a time and
+  writes every abstract again with the unit's own shapes, which let the core
+  through its power grid. Its second run stalled in global placement near
+  58 % overflow, and a third run without the timing- and routability-driven
+  modes and with a higher starting density penalty spread its cells and
+  reached clock-tree synthesis before this landing closed. The hold failure
+  of 19 ps into the block-FIFO macro that ``make synth`` shows before
+  clock-tree synthesis is in the periphery level and has not yet been checked
+  after hold repair.
+- Recovery and removal at the asynchronous reset pins are not timed by
+  ``make synth`` or ``make pnr``. The SDC sets every path into those pins
+  false, because the reset is released through a synchronizer in every unit,
+  but the release from each unit's reset stage to its flops is a real path
+  after placement.
+- The minimum input delay of 30 ps at every unit port is inside the unit's
+  own clock insertion delay, so hold repair buffers most input bits of the
+  small macros (746 hold buffers against 963 logic cells in the merge node).
+  A boundary budget that includes the clock tree of the neighbour would save
+  most of that area.
 - ``gate_top`` runs a periphery of two columns synthesized with the settings
   of ``make synth``, because the periphery netlists have 56 columns, and
   ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under
@@ -116,12 +132,15 @@ Checks with reduced scope
   column heads, end-of-column FIFOs, merge nodes and event builder only. The
   sites inside the core sit in the core's Verilator library, and the
   ``column``, ``token_upset``, ``bcast_upset`` and ``column_bcast_upset`` unit
-  tests cover them. Its list of pad registers is written for 8 x 8 cores.
+  tests cover them. Its spine stations and pads are mapped from the core
+  counts, but its other sites are written for 8 x 8 cores.
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
-  only. Their shared build takes about 4 minutes and their runs 7 and 8 minutes
-  on the loaded development machine, which would take the test lane of CI past
-  its half hour. Both were run once in this landing and passed (402 s and
-  475 s of simulation after a 258 s build).
+  only, and ``make test`` runs the short ``top_large_short`` at that size
+  (four triggers). ``.ci/run`` of this landing took 52 minutes on a machine
+  loaded by the layout and statistics runs, 40 minutes of it in the build and
+  run of ``top_large_short``. It was not timed on an idle machine, where the
+  run before this landing took 22 minutes, so the half-hour aim of CI is not
+  shown to hold. ``make test-top`` was not run in this landing.
 - The inefficiency on the RTL chip at 48 x 2 cores was measured over 12,000
   triggers in six segments, four of them from the earlier landing, because
   20,000 take about 10 core-hours at 170 clocks per second. Of the six

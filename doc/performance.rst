@@ -632,16 +632,214 @@ column and five in the core.
 Gate level
 ~~~~~~~~~~
 
-``make gate`` runs three benches on the netlists of ``make synth``: the
-periphery's reset from X, one upset in every triplicated register group of the
-periphery under traffic, and top-level tests on a 2 x 2 chip built from the
-core netlist. The benches and their results are in the verification plan.
+``make gate`` runs three benches on the netlists of ``make synth``: the reset
+of the periphery and the core from X, one upset in every triplicated register
+group of the periphery under traffic, and top-level tests on a 2 x 2 chip
+built from the core netlist. With ``GATE_NETLISTS=pnr`` it takes the routed
+netlists of ``make pnr`` instead and runs the reset bench, the 2 x 2 chip and
+``gate_chip``, the 56-column periphery with a row of 56 cores. The benches and
+their results are in the verification plan.
 
 Layout
 ~~~~~~
 
-The periphery is about 436,000 cells, 70 % of them in the end-of-column
-FIFOs, plus four register-file macros. A 64 x 64 matrix holds 64 cores, or
-about 5.3 million cells and 0.50 million flops, and the full matrix about
-224 million cells, so the core is best hardened once and placed as a macro
-rather than flattened into the matrix.
+``make pnr`` lays the chip out with the OpenROAD flow scripts (platform
+asap7), one unit per run, from the configuration and SDC of ``make synth``.
+The layout is hierarchical, because a run of about 60,000 cells needs some
+18 GB and the matrix holds millions. A hardened unit enters its parent as a
+macro, through the abstract and the WC and BC timing models that the flow
+writes for it.
+
+.. list-table:: Levels of ``make pnr``
+   :header-rows: 1
+
+   * - Level
+     - Macros
+     - Floorplan
+   * - pixel region, end-of-column FIFO, merge node, trigger manager,
+       register file, event builder, formatter, lanes, loss sum
+     - none
+     - 40 % of the core area in cells after synthesis, 2 um margin
+   * - core
+     - 16 pixel regions on a 4 x 4 grid at 92 um
+     - 390 x 390 um
+   * - matrix at 8 x 8 cores
+     - 64 cores at the 400 um pitch
+     - 3,210 x 3,400 um, column heads, spine stations and hit-OR chain in a
+       200 um strip under the columns
+   * - periphery at full size
+     - 56 end-of-column FIFOs under their columns, 55 merge nodes between the
+       columns they join, the other six units in a row near the merge root
+     - 22,400 x 300 um, the column interface on the top edge under each
+       column
+
+Notes on the set-up:
+
+- The core is 390 x 390 um on the 400 um pitch of the matrix. The 10 um
+  channels between neighbouring cores carry the column bus from core to core
+  and the power grid, because the router of the matrix cannot pass over a core
+  that uses every routing layer.
+- The per-pixel ports of the matrix (discriminator inputs and analog settings)
+  end on the front ends inside each core's footprint. The matrix run removes
+  them from its top after reading the RTL, so they stay pins of the core
+  macros and are not routed to the matrix edge.
+- Every data input of a unit has a minimum arrival of 30 ps, which is inside
+  the unit's own clock insertion delay. Hold repair therefore buffers most
+  input bits of the small units, and the flow's limit of one buffer per five
+  cells is raised. This roughly doubles a merge node (963 logic cells, 746
+  hold buffers). The parent times the same paths again through the macro
+  models, with the real arrival from its own clock tree.
+- The end-of-column FIFO takes its column as a static input, so one hardened
+  FIFO serves all 56 columns.
+- The core, the matrix and the periphery hold about 1 % of standard cells.
+  Their global placement runs without the timing- and routability-driven
+  modes and with a higher starting density penalty, because the core's cells
+  did not spread beyond 58 % overflow otherwise.
+- ``make pnr`` runs three macros at a time. Eight detailed routes side by side
+  ran the machine out of memory.
+- ``scripts/pnr_report.py`` reads the reports of each run: routed nets and the
+  slack of each corner from a report written at the end of the run, the DRC
+  count, cells, area and utilization from the flow's metrics, and run time and
+  peak memory from the stage logs. A missing report, a missing line or a line
+  it cannot parse fails the unit.
+
+Results
+^^^^^^^
+
+The table is the output of ``scripts/pnr_report.py`` after the runs of this
+landing (``make pnr`` run unit by unit in a copy of the repository). Slacks
+are in ps, with the total negative slack in parentheses. Cells are the
+standard cells of the unit's own level without fill, so a macro's cells are
+not counted again in its parent. Run time is the sum of the stage logs of the
+last run of each stage, and memory the largest peak of a stage.
+
+.. list-table:: Layout results of ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Util.
+     - Nets routed
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Minutes
+     - Peak GB
+   * - pixel region
+     - 5,820
+     - 679
+     - 42.8 %
+     - 5,462 of 5,462
+     - 0
+     - 7 (0)
+     - 28 (0)
+     - 284 (0)
+     - 9 (0)
+     - 137
+     - 2.5
+   * - end-of-column FIFO
+     - 6,191
+     - 808
+     - 43.5 %
+     - 5,740 of 5,740
+     - 0
+     - 379 (0)
+     - 45 (0)
+     - 456 (0)
+     - 14 (0)
+     - 129
+     - 3.5
+   * - merge node
+     - 2,388
+     - 268
+     - 52.7 %
+     - 2,377 of 2,377
+     - 0
+     - 170 (0)
+     - 17 (0)
+     - 366 (0)
+     - 4 (0)
+     - 34
+     - 1.6
+   * - register file
+     - 13,750
+     - 1,762
+     - 47.2 %
+     - 13,032 of 13,032
+     - 0
+     - 750 (0)
+     - 45 (0)
+     - 1,282 (0)
+     - 11 (0)
+     - 96
+     - 4.2
+   * - event builder
+     - 4,524
+     - 572
+     - 48.5 %
+     - 4,336 of 4,336
+     - 0
+     - 892 (0)
+     - 18 (0)
+     - 1,390 (0)
+     - 8 (0)
+     - 41
+     - 3.2
+   * - formatter
+     - 7,915
+     - 963
+     - 46.6 %
+     - 7,625 of 7,625
+     - 0
+     - 845 (0)
+     - 49 (0)
+     - 1,339 (0)
+     - 17 (0)
+     - 57
+     - 2.7
+   * - lanes
+     - 9,683
+     - 1,251
+     - 44.5 %
+     - 9,030 of 9,030
+     - 0
+     - 1,014 (0)
+     - 61 (0)
+     - 1,429 (0)
+     - 15 (0)
+     - 63
+     - 3.3
+   * - loss sum
+     - 8,689
+     - 1,051
+     - 56.7 %
+     - 8,878 of 8,878
+     - 0
+     - 1,110 (0)
+     - 38 (0)
+     - 1,482 (0)
+     - 4 (0)
+     - 43
+     - 2.5
+
+Every unit in the table meets the sign-off rule: every net routed, no DRC
+violation, no negative setup slack at WC and no negative hold slack at BC.
+The pixel region has the least margin, 7 ps of setup at WC, on a path from
+its read-tag input, whose input delay takes 40 % of the period.
+
+Not run or not finished:
+
+- The trigger manager and the core had not finished when these figures were
+  taken (see the known issues).
+- The periphery and the matrix at 8 x 8 cores were not run, because their
+  macros were not all finished.
+
+The units were laid out from the RTL of the start of this landing. The RTL of
+the pixel region, the end-of-column FIFO, the merge node, the trigger manager,
+the register file, the event builder, the formatter, the lanes and the loss
+sum was then changed by refactoring. Each of them was proved equivalent to the
+landed RTL with Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct``
+on the flattened units).

@@ -236,13 +236,13 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - Measured
    * - lines of RTL with every point hit
      - 90 %
-     - 95 % (802 of 836)
+     - 95 % (779 of 813)
    * - branches of RTL
      - 90 %
-     - 99 % (721 of 725)
+     - 99 % (722 of 726)
    * - cover points
      - all
-     - 31 of 32 (``c_size_192x224`` is hit by ``make test-top`` only)
+     - 32 of 32
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.

@@ -47,18 +47,19 @@ The specification is `doc/interface.rst`. The register header is
 ## Running
 
 The tools expected on the PATH are Verilator 5, slang, Yosys with read_slang,
-SymbiYosys and Python 3. `make synth` and `make gate` also need the OpenROAD
-flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
+SymbiYosys and Python 3. `make synth`, `make pnr` and `make gate` also need
+the OpenROAD flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
 
 ```
 make lint      # slang at full size and 64 x 64, Verilator -Wall by level
 make elab      # Yosys elaboration checks, hierarchy level by level
 make test      # unit and top-level tests, with coverage collected
-make test-top  # the top-level tests at 192 x 224 (not in CI)
+make test-top  # the long top-level tests at 192 x 224 (not in CI)
 make coverage  # line, branch and cover-point coverage of the last make test
 make formal    # SymbiYosys proofs
 make mutants   # the drawn one-line faults against their tests
 make synth     # ASAP7 synthesis and timing per unit at both corners (not in CI)
+make pnr       # hierarchical ASAP7 layout with sign-off report (not in CI)
 make gate      # gate-level reset, upset and top-level benches on the netlists (not in CI)
 make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 ```
@@ -67,7 +68,15 @@ CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
 lane beside it. Every target runs even after another has failed, and the run
 fails if any of them did. `make perf` installs SciPy from PyPI for the loss
-model. `make pnr` does not exist yet.
+model.
+
+`make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
+(8 x 8 cores). It hardens the pixel region, the end-of-column FIFO, the merge
+node, the trigger manager, the register file, the event builder, the
+formatter, the lanes and the loss sum as macros, places 16 pixel regions in
+the core and 64 cores in the matrix, and places the periphery's macros in a
+strip under the 56 columns. `scripts/pnr_report.py` reads each run's reports
+into one table.
 
 The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
 would otherwise schedule every core instance on its own, and its hierarchical
@@ -107,12 +116,18 @@ column delay calibrated against RTL columns. The RTL chip is run in segments
 with their own seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
-point hit, and 31 of 32 cover points (goal 90 %, 90 % and all). The point it
-misses, the 192 x 224 matrix, is reached only by `make test-top` and is listed
-in `doc/known_issues.rst`.
+point hit, and all 32 cover points (goal 90 %, 90 % and all). The 192 x 224
+matrix is reached by a short run of four triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
 (worst slack +335 ps in the core at the slow corner). A core is 83,159 cells,
 6.5 % of its 400 x 400 um footprint, and hold at the fast corner fails by
-19 ps into the block-FIFO macro before clock-tree synthesis. Known issues, including everything not yet built or
-measured, are listed in `doc/known_issues.rst`.
+19 ps into the block-FIFO macro before clock-tree synthesis.
+
+`make pnr` laid out eight of its nine macros in this landing, each with every
+net routed, no DRC violation, no negative setup slack at the slow corner and
+no negative hold slack at the fast corner (table in `doc/performance.rst`).
+The trigger manager and the core were not finished, so the periphery and the
+matrix have not been laid out, and the block is not yet a release. Known
+issues, including everything not yet built or measured, are listed in
+`doc/known_issues.rst`.
