@@ -453,6 +453,52 @@ sweep is missed. After a latency write, triggers decided in the next
 ``MAX_LATENCY + EXPIRY_MARGIN`` crossings see the new latency, and hits from
 crossings before the write may be missing from their events.
 
+Lost-hit flag
+~~~~~~~~~~~~~
+
+The ``lost`` bit of the event header (bit 11 of the header block) marks an
+event that may miss a hit because a leading edge found no free entry in its
+region. An event without ``lost``, ``truncated``, ``timeout`` or ``empty`` holds
+every hit of its crossing, and with association on every small hit of the next
+crossing that moved into it.
+
+A region raises its loss bit for crossing ``n`` when a leading edge sampled in
+phase 7 of crossing ``n`` finds no free entry, which are exactly the edges that
+count in the loss counter. Every core ORs its 16 regions, and the column and
+edge stations OR the cores along the hit-OR chain as a fifth group, which the
+hit-OR enables never mask. ``omr_matrix`` drives the OR over the whole matrix
+on ``lost_o`` during crossing ``n + LOSS_DELAY``, with ``LOSS_DELAY`` = 3, one
+crossing behind the hit-OR groups of the same crossing.
+
+The trigger and tag manager keeps a ring of 512 bits, one per stamp. In phase 7
+of crossing ``x`` it writes bit ``(x - 3) mod 512`` with ``lost_o``.
+
+- Reset sets every bit, and the ring is written from the end of crossing 3 on,
+  starting with bit 0. Every event of a crossing before the reset is flagged.
+- A write that changes the latency register sets every bit on the clock after
+  the trigger manager sees the new value, in crossing ``w``. The writes of
+  crossings ``w-3`` to ``w-1`` still follow and carry their own loss bits, so
+  every event of a crossing up to ``w-4`` is flagged. A write of the value
+  already held changes nothing.
+- When triggered crossing ``n`` is issued, in crossing ``n + L + 3``, its
+  descriptor takes ``lost`` = bit ``n``, or bit ``n+1`` while ``tw_enable`` is
+  set at the issue slot. Bit ``n+1`` is written in crossing ``n + 4``, before
+  the earliest issue (``n + 19``), and neither bit is written again before the
+  latest (``n + 503``).
+- An empty event carries the flag of its own crossing. A run entry carries the
+  OR of the flags of all its events, and every event it expands to carries
+  that OR.
+- The flag does not cover hits that the watchdog flush discards (``timeout``),
+  records cut by the event-size limit (``truncated``), suppressed duplicates
+  (``duplicate``), crossings without a tag (``empty``) or hits missing because
+  a pixel's configuration changed.
+
+The ring and the loss path are data, not triplicated. An upset of one ring bit
+between its write and its read, or of the loss bit in a region, core, column or
+edge register in the crossing it carries, can clear the flag of one event that
+misses a hit. An upset can also set a flag without a loss. The lost-hit counter
+and the ``lost hits`` field of the status block are unchanged by the flag.
+
 Pixel regions
 -------------
 
@@ -567,7 +613,8 @@ Column interface
 The boundary between ``omr_matrix`` and ``omr_periphery`` carries, per core
 column, a ``col_word_t`` with valid and ready, a lost-hit count per clock,
 the broadcast ``bcast_t`` from the periphery, and the pixel-configuration read
-response.
+response. One more bit, ``lost_o``, carries the loss bit of the whole matrix
+(see Lost-hit flag).
 
 .. list-table:: ``col_word_t``
    :header-rows: 1
@@ -792,7 +839,7 @@ control payload (bits 63:56) is its type.
    * - header
      - 8'h78
      - [55:53] chip ID, [52:37] L1ID, [36:21] BCID, [20:16] trigger tag,
-       [15:14] position, [13] empty, [12] coalesced
+       [15:14] position, [13] empty, [12] coalesced, [11] lost
    * - trailer
      - 8'h87
      - [55:53] chip ID, [52:37] L1ID, [36:21] record count, [20] truncated,
@@ -1132,6 +1179,9 @@ Calibration, hit-OR and ADC
   hit-OR enabled sampled one in crossing ``n``. Group ``g`` is
   ``2*(row mod 2) + (col mod 2)``. The hit-OR takes the discriminator of every
   pixel with hit-OR enabled, whether or not the pixel is enabled.
+- The loss bit of the lost-hit flag rides the same chain as a fifth group and
+  leaves the matrix on ``omr_matrix.lost_o``, not on a top-level port. It does
+  not change ``hit_or_o``.
 - The ADC sequencer starts one conversion every ``adc_interval`` crossings on
   the next enabled channel in ascending order, wrapping. It drives
   ``adc_select_o`` and pulses ``adc_start_o`` for one clock. The result with

@@ -61,6 +61,7 @@ package omr_pkg;
   localparam int unsigned ADC_CHANNELS = 8;
   localparam int unsigned ADC_W = 12;
   localparam int unsigned HIT_OR_GROUPS = 4;
+  localparam int unsigned LOSS_DELAY = 3;  // crossings from a lost edge to the matrix loss output
   localparam int unsigned CAL_FINE_W = 5;
 
   // PIXEL CONFIGURATION
@@ -167,6 +168,14 @@ package omr_pkg;
 
   localparam int unsigned LOSS_W = 12;  // lost hits per column per crossing
 
+  // HIT-OR PATH
+  // The loss bit rides the hit-OR chain one crossing behind the groups and is
+  // never masked by the hit-OR enables.
+  typedef struct packed {
+    logic                     lost;  // an edge found no free entry
+    logic [HIT_OR_GROUPS-1:0] group;
+  } hit_or_t;
+
   // MERGE TREE
   typedef struct packed {
     logic                          token;
@@ -192,6 +201,7 @@ package omr_pkg;
     logic [TRIG_TAG_W-1:0]  trigger_tag;
     logic [POS_W-1:0]       position;
     logic                   empty;  // no tag was free
+    logic                   lost;  // a hit of the crossing may be lost
     logic [TAG_W-1:0]       tag;
     logic [L1ID_W-1:0]      run_count;  // events in the entry, one unless coalesced
   } event_desc_t;
@@ -210,6 +220,7 @@ package omr_pkg;
     logic [POS_W-1:0]       position;
     logic                   empty;
     logic                   coalesced;
+    logic                   lost;
   } evt_header_t;
 
   typedef struct packed {
