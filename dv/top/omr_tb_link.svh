@@ -49,6 +49,7 @@ class omr_rx_event;
   int position;
   bit empty;
   bit coalesced;
+  bit lost;
   int chip;
   int trailer_l1id;
   int trailer_chip;
@@ -305,8 +306,9 @@ class omr_link_rx;
         current.position = int'(p[15:14]);
         current.empty = p[13];
         current.coalesced = p[12];
+        current.lost = p[11];
         current.header_crossing = block.crossing;
-        omr_log::check(p[11:0] == '0, $sformatf("link rx: header with nonzero reserved bits %h", p));
+        omr_log::check(p[10:0] == '0, $sformatf("link rx: header with nonzero reserved bits %h", p));
         in_event = 1;
       end
       BLK_TRAILER: begin
@@ -456,7 +458,7 @@ class omr_ref_tx;
     int core_row = 0;
     int region = 0;
     push_block(1, {BLK_HEADER, 3'(chip_of(event_in)), 16'(event_in.l1id), 16'(event_in.bcid), 5'(event_in.trigger_tag),
-                   2'(event_in.position), event_in.empty, event_in.coalesced, 12'h0});
+                   2'(event_in.position), event_in.empty, event_in.coalesced, event_in.lost, 11'h0});
     foreach (event_in.records[i]) begin
       rx_record_t record = event_in.records[i];
       if (i > 0 && record.column == column && record.core_row == core_row) begin

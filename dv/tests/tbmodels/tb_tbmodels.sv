@@ -159,6 +159,7 @@ module tb_tbmodels;
     item.trigger_tag = int'(urand(32));
     item.position = int'(urand(4));
     item.empty = (records == 0) && urand(2) == 0;
+    item.lost = urand(3) == 0;
     for (int i = 0; i < records; i++) begin
       rx_record_t record;
       key = key + 1 + ((urand(3) == 0) ? int'(urand(3000)) : int'(urand(4)));
@@ -201,7 +202,7 @@ module tb_tbmodels;
           omr_rx_event got = rx.events.pop_front();
           omr_rx_event want = sent.pop_front();
           bit same = got.decode_ok && got.l1id == want.l1id && got.bcid == want.bcid && got.trigger_tag == want.trigger_tag &&
-                     got.position == want.position && got.empty == want.empty && got.count == want.count && got.records.size() == want.records.size();
+                     got.position == want.position && got.empty == want.empty && got.lost == want.lost && got.count == want.count && got.records.size() == want.records.size();
           if (same) foreach (want.records[i]) if (got.records[i] != want.records[i]) same = 0;
           omr_log::check(same, $sformatf("link: event %0d differs (%s)", want.l1id, got.decode_error));
         end
