@@ -24,6 +24,7 @@ class omr_env;
   omr_sensor sensor;
   omr_link_rx link;
   omr_model model;
+  omr_lost_flag lost_flag;
   omr_adc_model adc;
   int crossing;
   int global_crossing;
@@ -99,6 +100,7 @@ class omr_env;
     sensor = new(rows, cols);
     link = new(chip, skew_seed);
     model = new(core_rows, core_cols, depth, tags, latency_limit, chip);
+    lost_flag = new(model);
     adc = new();
     crossing = -1;
     global_crossing = -1;
@@ -119,6 +121,7 @@ class omr_env;
     source.restart(preamble);
     decoder.restart();
     model.restart();
+    lost_flag.restart();
     link.restart();
     adc.restart();
     hit_or_expect.delete();
@@ -175,6 +178,7 @@ class omr_env;
           if (command.addr == REG_MARKER_PERIOD) model.record_history(marker_hist, command.d, int'(model.regs[REG_MARKER_PERIOD]));
           if (command.addr == REG_STATUS_PERIOD) status_since = command.d;
           if (command.addr == REG_WATCHDOG) model.record_history(watchdog_hist, command.d, int'(model.regs[REG_WATCHDOG]));
+          if (command.addr == REG_PIX_CMD) lost_flag.pixel_written(command.data, command.d);
           if (command.addr == REG_ADC_ENABLE || command.addr == REG_ADC_INTERVAL) begin
             adc_config_crossing = command.d;
             adc_last_start = -1;
@@ -309,6 +313,7 @@ class omr_env;
       check_hits(item, event_in, name);
       model.mark_triggered(item);
     end
+    lost_flag.check_event(item, event_in, name);
     model.event_latency_max = max_int(model.event_latency_max, event_in.trailer_crossing - item.d);
     model.done.push_back(item);
   endfunction
@@ -741,5 +746,6 @@ class omr_env;
     omr_log::check(model.empty_open <= empties_allowed,
                    $sformatf("uncertain outcomes: %0d empty flags neither required nor forbidden against %0d events checked, bound %0d",
                              model.empty_open, model.events_checked, empties_allowed));
+    lost_flag.summary(model.events_checked, buffer_pressure);
   endfunction
 endclass

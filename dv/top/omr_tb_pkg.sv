@@ -10,6 +10,7 @@ package omr_tb_pkg;
 `include "omr_tb_sensor.svh"
 `include "omr_tb_link.svh"
 `include "omr_tb_model.svh"
+`include "omr_tb_lost.svh"
 `include "omr_tb_env.svh"
 
 endpackage

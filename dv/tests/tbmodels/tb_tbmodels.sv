@@ -295,12 +295,91 @@ module tb_tbmodels;
     omr_log::check(hits.num() == 1 && hits[2*64+2].must, "model: entry after expiry");
   endtask
 
+  // LOST-HIT FLAG PREDICTION
+  // Four entries of a four-entry region are held from crossings 200 to 206,
+  // and the edge of crossing 207 finds no free entry.
+  function automatic omr_model lost_fill_model(int frontend);
+    omr_model model = new(8, 8, 4, 8, 500, 5);
+    int pixel_row[5] = '{2, 2, 3, 3, 2};
+    int pixel_col[5] = '{2, 3, 2, 3, 2};
+    int start[5] = '{200, 202, 204, 206, 207};
+    model.write(REG_LATENCY, 100, -500);
+    model.write(REG_FRONTEND, frontend, -400);
+    for (int i = 0; i < 5; i++) begin
+      model.begin_crossing(start[i]);
+      model.pixel_change(start[i], pixel_row[i], pixel_col[i], 1);
+      model.pixel_change(start[i] + 3, pixel_row[i], pixel_col[i], 0);
+    end
+    model.begin_crossing(400);
+    return model;
+  endfunction
+
+  function automatic omr_exp_event lost_trigger(omr_model model, int c, int d);
+    model.trigger(c, d, 8, 1);
+    return model.expected.pop_back();
+  endfunction
+
+  function automatic void lost_expect(omr_lost_flag lost, omr_exp_event item, lost_pred_e expected, string what);
+    lost_pred_e pred = lost.predict(item);
+    omr_log::check(pred == expected, $sformatf("lost flag: %s, crossing %0d issued in %0d, predicted %s, expected %s", what, item.n,
+                                               item.issue_lb / PHASES, pred.name(), expected.name()));
+  endfunction
+
+  task automatic check_lost_model();
+    omr_model model = lost_fill_model(16'h005F);
+    omr_lost_flag lost = new(model);
+    omr_exp_event item;
+    // association on: event n also reads bit n+1
+    lost_expect(lost, trigger_for(model, 205), LOST_FORBIDDEN, "two crossings before the loss");
+    item = trigger_for(model, 206);
+    lost_expect(lost, item, LOST_REQUIRED, "crossing before the loss, association on");
+    lost_expect(lost, trigger_for(model, 207), LOST_REQUIRED, "crossing of the loss");
+    lost_expect(lost, trigger_for(model, 208), LOST_FORBIDDEN, "crossing after the loss");
+    // tw_enable cleared between phase 2 of 305 and the end of 308
+    model.write(REG_FRONTEND, 16'h004F, 307);
+    lost_expect(lost, item, LOST_OPEN_CONFIG, "association switched off around the issue slot");
+
+    model = lost_fill_model(16'h004F);
+    lost = new(model);
+    lost_expect(lost, trigger_for(model, 206), LOST_FORBIDDEN, "crossing before the loss, association off");
+    lost_expect(lost, trigger_for(model, 207), LOST_REQUIRED, "crossing of the loss, association off");
+
+    // latency writes: 100 to 200 decided in 600 sets the ring in 601 to 605
+    model.write(REG_LATENCY, 200, 600);
+    lost_expect(lost, lost_trigger(model, 790, 792), LOST_REQUIRED, "crossing 590 after the raise");
+    lost_expect(lost, lost_trigger(model, 797, 799), LOST_REQUIRED, "crossing 597 after the raise");
+    lost_expect(lost, lost_trigger(model, 798, 800), LOST_OPEN_CONFIG, "crossing 598 after the raise");
+    lost_expect(lost, lost_trigger(model, 801, 803), LOST_OPEN_CONFIG, "crossing 601 after the raise");
+    lost_expect(lost, lost_trigger(model, 802, 804), LOST_FORBIDDEN, "crossing 602 after the raise");
+    // 200 to 16 decided in 1000: issued in 1001 before the set, in 1003 maybe after
+    model.write(REG_LATENCY, 16, 1000);
+    lost_expect(lost, lost_trigger(model, 998, 1000), LOST_FORBIDDEN, "issued in the decision crossing plus one");
+    lost_expect(lost, lost_trigger(model, 1000, 1002), LOST_OPEN_CONFIG, "issued while the ring may be set");
+    lost_expect(lost, lost_trigger(model, 1006, 1008), LOST_REQUIRED, "crossing 990 issued after the set");
+    lost_expect(lost, lost_trigger(model, 1020, 1022), LOST_FORBIDDEN, "crossing 1004 issued after the set");
+    // writes that leave the value unchanged set nothing
+    model.write(REG_LATENCY, 16, 1500);
+    lost_expect(lost, lost_trigger(model, 1506, 1508), LOST_FORBIDDEN, "write of the value held");
+    model.write(REG_LATENCY, 20, 2000);
+    lost_expect(lost, lost_trigger(model, 2010, 2012), LOST_REQUIRED, "write of another value");
+    model.write(REG_LATENCY, 16, 2500);
+    model.write(REG_LATENCY, 5, 2600);
+    lost_expect(lost, lost_trigger(model, 2606, 2608), LOST_FORBIDDEN, "write clamped to the value held");
+
+    // crossings before the reset
+    model = new(8, 8, 4, 8, 500, 5);
+    lost = new(model);
+    model.begin_crossing(40);
+    lost_expect(lost, lost_trigger(model, 30, 32), LOST_REQUIRED, "crossing before the reset");
+  endtask
+
   initial begin
     check_symbols();
     check_commands();
     check_link();
     check_sensor();
     check_region_model();
+    check_lost_model();
     if (omr_log::errors == 0 && omr_log::checks > 0) $display("TEST PASSED (%0d checks)", omr_log::checks);
     else $display("TEST FAILED (%0d errors in %0d checks)", omr_log::errors, omr_log::checks);
     $finish;
