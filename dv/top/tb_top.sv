@@ -16,6 +16,7 @@ module tb_top #(
 
   // TESTS
 `include "top_bcid_wrap.svh"
+`include "top_buffer_fill.svh"
 `include "top_burst.svh"
 `include "top_calib.svh"
 `include "top_cmd_slip.svh"
@@ -30,6 +31,8 @@ module tb_top #(
 `include "top_ecr_tags.svh"
 `include "top_expiry.svh"
 `include "top_lanes.svh"
+`include "top_lf1.svh"
+`include "top_lf2.svh"
 `include "top_large.svh"
 `include "top_main.svh"
 `include "top_params.svh"
@@ -48,9 +51,9 @@ module tb_top #(
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test named, pass +test=NAME");
     $display("test %s, %0d x %0d cores, buffer depth %0d, %0d tags, maximum latency %0d", name, CORE_ROWS, CORE_COLS,
              BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY);
-    if (!(name inside {"bcid_wrap", "burst", "calib", "cmd_slip", "dr1", "dr2", "dr3", "dr5", "dr7", "dr8", "ecr_bcr",
-                       "ecr_tags", "event_limit", "expiry", "lanes", "large", "large_event", "main", "params", "regs",
-                       "reset", "reset_access", "seu", "token_loss", "watchdog"}))
+    if (!(name inside {"bcid_wrap", "buffer_fill", "burst", "calib", "cmd_slip", "dr1", "dr2", "dr3", "dr5", "dr7", "dr8",
+                       "ecr_bcr", "ecr_tags", "event_limit", "expiry", "lanes", "large", "large_event", "lf1", "lf2", "main",
+                       "params", "regs", "reset", "reset_access", "seu", "token_loss", "watchdog"}))
       $fatal(1, "unknown test %s", name);
   end
 
@@ -61,6 +64,7 @@ module tb_top #(
   end
 
   `OMR_TB_TEST(bcid_wrap)
+  `OMR_TB_TEST(buffer_fill)
   `OMR_TB_TEST(burst)
   `OMR_TB_TEST(calib)
   `OMR_TB_TEST(cmd_slip)
@@ -75,6 +79,8 @@ module tb_top #(
   `OMR_TB_TEST(event_limit)
   `OMR_TB_TEST(expiry)
   `OMR_TB_TEST(lanes)
+  `OMR_TB_TEST(lf1)
+  `OMR_TB_TEST(lf2)
   `OMR_TB_TEST(large)
   `OMR_TB_TEST(large_event)
   `OMR_TB_TEST(main)
