@@ -28,7 +28,42 @@ The scoreboard checks, in every top-level test:
 - no hit of an untriggered crossing appears
 - events leave in trigger order with consecutive L1IDs
 - no tag is reused before its event closes, within the model's bounds
+- every event carries the ``lost`` flag where the model requires it and lacks
+  it where the model forbids it
 - the outcomes left open by those bounds stay within the limits below
+
+Lost-hit flag
+~~~~~~~~~~~~~
+
+The model predicts every bit of the trigger manager's ring. A bit is set when
+an edge of its crossing was certainly lost in any region, when the crossing
+lies before the latest reset, or when a write that changed the latency left it
+set. It is clear when every edge of its crossing found room and nothing set it,
+and open in between. An event reads bit ``n``, and bit ``n+1`` as well while
+``tw_enable`` holds at its issue slot. The events of a run carry the OR over
+the run. The scoreboard requires the flag where the prediction is set, forbids
+it where the prediction is clear and counts the rest as open.
+
+An event without ``lost``, ``truncated``, ``timeout`` or ``empty`` lost no edge
+of its crossing. It must therefore hold every hit of that crossing that the
+model leaves as a possible loss, unless the hit may have moved by association,
+the latency or the configuration changed around it, or its entry may have
+expired before the trigger.
+
+The specification does not say in which crossing ``w`` a latency write decided
+in crossing ``d`` sets the ring. The write reaches the trigger manager no
+earlier than phase 2 of ``d+1`` and takes effect within four crossings, so the
+model takes ``w`` between ``d+1`` and ``d+5``. An event issued up to ``d+1``
+reads the ring before the set and one issued from ``d+5`` on reads it after. A
+crossing up to ``d-3`` is therefore certainly flagged and one from ``d+2`` on is
+judged on its own losses. The crossings in between and the issue slots of
+``d+2`` to ``d+4`` are left open. ``tw_enable`` is open at the issue slots of
+``d+1`` to ``d+4`` after a ``FRONTEND`` write that changes it. A trigger decided
+while the latency may be changing is judged under every latency it may have
+met, and a run with an ECR or BCR inside it is judged only when all its events
+are forbidden the flag. Edges in the window of a pixel write that changes the
+enable bit are open as well. Flags left open by these configuration changes are
+counted but not limited.
 
 Uncertain outcomes
 ~~~~~~~~~~~~~~~~~~
@@ -59,6 +94,9 @@ test when either exceeds its limit.
    * - empty flags neither required nor forbidden
      - 0
      - 5 % of the events checked
+   * - lost flags neither required nor forbidden
+     - 0
+     - 5 % of the events checked, under buffer pressure
 
 A test declares buffer pressure when its stimulus fills region buffers, and
 tag pressure when it runs the tag pool or the event-order FIFO dry. Every other
@@ -71,8 +109,8 @@ test allows none.
      - Tests
    * - buffers
      - ``top_dr1``, ``top_expiry``, ``top_ecr_tags``, ``top_reset`` (latency
-       of 500 crossings after each reset), and the buffer fill of
-       ``top_params_low``, ``top_params_high`` and ``top_latency500``
+       of 500 crossings after each reset), ``top_buffer_fill``, and the buffer
+       fill of ``top_params_low``, ``top_params_high`` and ``top_latency500``
    * - tags
      - ``top_dr8``, ``top_ecr_tags``, the back-pressure part of
        ``top_watchdog`` and the trigger storm of ``top_params_low``
@@ -85,7 +123,19 @@ bounds is left open, and under pressure that should be a small share of the
 hits. A tag in flight is open from the drain of its event's records to its
 trailer on the lane, which takes a few crossings when the output keeps up.
 Empty flags are fewer than hits, so their limit is a larger share of a smaller
-count.
+count. A lost flag is open only when an edge of one of the two crossings it reads
+meets a region whose entries lie between their bounds, and it is counted once
+per event, so it takes the limit of the empty flags.
+
+Three tests aim at the flag. ``top_lf1`` fills one region with seven held
+entries, lets a large hit take the last one in crossing ``n`` and its small
+time-walk partner find none in ``n+1``, once with association on (events
+``n`` and ``n+1`` flagged) and once with it off (only ``n+1``). It declares no
+pressure, because every entry it holds is certainly held. ``top_lf2`` raises,
+lowers and repeats latency writes under traffic. ``top_buffer_fill`` fills
+region buffers in rounds under random traffic, with ``FRONTEND`` changed
+between rounds while no hits are pending, and fails unless 90 % of its flags
+are judged.
 
 Hits made optional for other reasons are not limited here: a configuration
 write close to the hit, a trigger that may come after the entry expired, and a
