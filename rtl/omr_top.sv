@@ -52,6 +52,7 @@ module omr_top
   logic        [CORE_COLS-1:0] col_ready;
   col_word_t   [CORE_COLS-1:0] col_word;
   logic        [CORE_COLS-1:0][LOSS_W-1:0] col_lost;
+  logic                       matrix_lost;
   pixcfg_rsp_t                pixcfg_rsp;
   logic                       matrix_seu;
 
@@ -78,6 +79,7 @@ module omr_top
       .col_word_i      (col_word),
       .col_ready_o     (col_ready),
       .col_lost_i      (col_lost),
+      .lost_i          (matrix_lost),
       .pixcfg_rsp_i    (pixcfg_rsp),
       .matrix_seu_i    (matrix_seu)
   );
@@ -98,6 +100,7 @@ module omr_top
       .col_word_o     (col_word),
       .col_ready_i    (col_ready),
       .col_lost_o     (col_lost),
+      .lost_o         (matrix_lost),
       .pixcfg_rsp_o   (pixcfg_rsp),
       .seu_o          (matrix_seu)
   );
