@@ -6,6 +6,9 @@ in it and saw only the requirements and the plan. A second reading of the plan
 added cases R2-1 to R2-5. The plan for protecting the token path against upsets
 was reviewed the same way before its RTL, by a reviewer who saw the
 requirements, the specification and the plan, and added cases R3-1 to R3-10.
+The lost-hit flag was reviewed before its RTL by a reviewer who had no part in
+it and read the requirements, the plan and the specification, which added
+cases LF-1 to LF-5.
 Faults found later, during design and test, are added as D rows. Each row gives the failing case, its severity, the
 fix now in the design and the test or run that covers it. A covering test that
 is not yet built, or that fails, also stands in the known-issues list.
@@ -264,3 +267,48 @@ is not yet built, or that fails, also stands in the known-issues list.
        cannot end an event this way.
      - ``event_builder`` (tag-mismatched beats, second record of a beat),
        ``top_token_loss``
+   * - LF-1
+     - A region holds seven entries. A large hit takes the last one in crossing
+       n, and its small time-walk partner arrives in n+1, finds no entry and is
+       lost. Event n reads the loss of n only, carries no flag and misses the
+       hit it would have held after association.
+     - incomplete event without flag
+     - While association is on, event n is flagged when the loss bit of n or
+       of n+1 is set.
+     - ``top_lf1``, ``trigger_manager`` (association on and off), and the
+       flag check of the scoreboard in every top-level test
+   * - LF-2
+     - The latency is raised from 16 to 500. A trigger decided just after the
+       write names a crossing whose entries already expired, so the event is
+       empty without a flag. Raising by a few crossings triggers some crossings
+       twice, and lowering names stamps that the expiry sweep released.
+     - incomplete event without flag
+     - A write that changes the latency sets every bit of the ring, and so
+       does reset. Later crossings overwrite their own bits.
+     - ``top_lf2``, ``trigger_manager`` (raise, lower, same value, reset)
+   * - LF-3
+     - The 1.5x load runs on the periphery with a matrix model that has no
+       regions, so the flag is always zero there, and at 64 x 64 the link is
+       too lightly loaded for any entry to wait on the drain.
+     - target judged where it cannot fail
+     - The flag is checked by the scoreboard on every event of every
+       top-level test, and the 1.5x figures of the regions come from the RTL
+       chip, with one run at 192 x 224 on one lane, which loads the link as
+       the full chip loads four.
+     - ``top_buffer_fill`` and the flag check in every top-level test; the
+       1.5x runs of ``make perf`` on the RTL chip (performance notes)
+   * - LF-4
+     - The flag makes a region overflow visible but does not turn it into a
+       truncation, so claiming the 1.5x clause met because losses are flagged
+       would rewrite the target.
+     - target claimed by reading
+     - The strict reading stays a missed target with its measured figure, and
+       the flag is reported as what it is.
+     - known-issues entry with the region overflow at 1.5 times the rate
+   * - LF-5
+     - An upset of one ring bit, or of the loss bit in a region, core, column
+       or edge register, can clear the flag of an event that misses a hit.
+     - incomplete event without flag, rare
+     - Accepted, because the bit is data and not triplicated. The
+       specification states it.
+     - none, stated in the specification (section Lost-hit flag)

@@ -11,10 +11,11 @@ Missed targets
 - At 1.5 times the design rate, hits of triggered crossings are lost to
   region overflow: 0.043 % in the region model of the full matrix and 0.031 %
   (7 of 22,345 hits, 4,000 triggers) on the RTL chip at 8 x 8 cores (``make
-  perf``). They show in the lost-hit counter only, not as a flag in the event,
-  so the strict reading of the target, nothing lost except flagged
-  truncations, is missed. Nothing was lost after the regions. A deeper region
-  buffer or a flag for events of a crossing with lost hits would be needed.
+  perf``, measured before the lost-hit flag was added). The lost-hit flag now
+  marks every event that may miss such a hit, but a flagged overflow is still a
+  lost hit, so the strict reading of the target, nothing lost except flagged
+  truncations, stays missed. Nothing was lost after the regions. Only a deeper
+  region buffer would meet it.
 
 Failing tests
 -------------
