@@ -19,6 +19,7 @@ module omr_pixel_region
     output logic   [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot_o,
     input  logic                                      read_i,
     output logic   [                  2:0]            lost_o,
+    output logic                                      loss_o,
     output logic                                      match_o,
     output logic   [            TAG_W-1:0]            match_tag_o
 );
@@ -329,6 +330,20 @@ module omr_pixel_region
 
   assign lost_o = lost_q;
 
+  // LOSS BIT
+  // Loaded on the strobe and held for the next crossing.
+  logic loss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_q <= 1'b0;
+    end else if (strobe) begin
+      loss_q <= lost_d != '0;
+    end
+  end
+
+  assign loss_o = loss_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic              stamp_clash;
@@ -392,6 +407,9 @@ module omr_pixel_region
   `OMR_ASSERT(a_flush_keeps_waiting, bcast_i.flush |=> ($past(waiting & ~expire_hit & ~emptied)
                                      & ~waiting) == '0, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_outputs_known, {tagged_o, readable_o, lost_o, match_o}, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_loss_known, loss_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_loss_matches_count, strobe |=> loss_o == (lost_o != '0), clk_i, rst_ni)
+  `OMR_ASSERT(a_loss_held, !strobe |=> $stable(loss_o) && lost_o == '0, clk_i, rst_ni)
 
   // COVER POINTS
   logic [BUFFER_DEPTH-1:0] expire_counting;
@@ -404,5 +422,6 @@ module omr_pixel_region
 
   `OMR_COVER(c_expire_while_counting, expire_counting != '0, clk_i, rst_ni)
   `OMR_COVER(c_edge_lost, lost_q != '0, clk_i, rst_ni)
+  `OMR_COVER(c_loss_clears, loss_q && strobe && lost_d == '0, clk_i, rst_ni)
 
 endmodule

@@ -55,6 +55,9 @@ package pixel_region_model_pkg;
     bit           expired_now;
     string        error;
 
+    // HELD FROM ONE STROBE TO THE NEXT
+    bit           loss;
+
     // STATISTICS
     int           allocations;
     int           lost_total;
@@ -73,6 +76,7 @@ package pixel_region_model_pkg;
       this.depth = depth;
       next_id    = 0;
       last_id    = -1;
+      loss       = 0;
       for (int p = 0; p < PIXELS; p++) begin
         last_sample[p] = 0;
         in_pulse[p]    = 0;
@@ -231,6 +235,7 @@ package pixel_region_model_pkg;
       if (in.strobe) begin
         rising    = '0;
         immediate = '0;
+        loss      = 0;
         for (int p = 0; p < PIXELS; p++) begin
           int owner = -1;
           int code = -1;
@@ -288,6 +293,7 @@ package pixel_region_model_pkg;
             last_id    = fresh.id;
             allocations++;
           end else begin
+            loss      = 1;
             lost_next = $countones(rising);
             lost_total += lost_next;
             last_id = -1;

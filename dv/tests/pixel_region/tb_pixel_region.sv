@@ -28,6 +28,7 @@ module tb_pixel_region;
   logic   [PIXELS_PER_REGION-1:0]            hit_map;
   logic   [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot;
   logic   [                  2:0]            lost;
+  logic                                      loss;
   logic                                      match;
   logic   [            TAG_W-1:0]            match_tag;
 
@@ -47,6 +48,7 @@ module tb_pixel_region;
       .tot_o          (tot),
       .read_i         (read),
       .lost_o         (lost),
+      .loss_o         (loss),
       .match_o        (match),
       .match_tag_o    (match_tag)
   );
@@ -72,6 +74,7 @@ module tb_pixel_region;
     logic [PIXELS_PER_REGION-1:0]            hit_map;
     logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot;
     logic [2:0]                              lost;
+    logic                                    loss;
     logic                                    match;
     logic [TAG_W-1:0]                        match_tag;
     int                                      occupancy;
@@ -87,6 +90,8 @@ module tb_pixel_region;
   longint             records_checked = 0;
   longint             stale_records = 0;
   longint             lost_clocks = 0;
+  longint             loss_clocks = 0;
+  longint             loss_crossings = 0;
   longint             directed_checks = 0;
 
   // REGION SETTINGS
@@ -314,6 +319,9 @@ module tb_pixel_region;
       end
       expect_equal(seen.lost, model.lost_next, "lost_o");
       if (seen.lost != 0) lost_clocks++;
+      expect_equal(seen.loss, model.loss, "loss_o");
+      if (seen.loss) loss_clocks++;
+      if (model.loss && seen.bcast.bx_strobe) loss_crossings++;
       expect_equal(seen.match, model.match_next, "match_o");
       if (model.match_next) expect_equal(seen.match_tag, model.match_tag_next, "match_tag_o");
       expect_equal(seen.occupancy, model.entries.size(), "occupied entries");
@@ -1128,6 +1136,7 @@ module tb_pixel_region;
     seen.hit_map = hit_map;
     seen.tot = tot;
     seen.lost = lost;
+    seen.loss = loss;
     seen.match = match;
     seen.match_tag = match_tag;
     seen.occupancy = $countones(dut.occupied);
@@ -1206,9 +1215,11 @@ module tb_pixel_region;
         model.association_releases);
     $display("flush: %0d flushes, %0d entries released, %0d kept, %0d met a reader", model.flushes,
              model.flushed_entries, model.kept_by_flush, flush_readers);
+    $display("loss bit: %0d crossings, %0d clocks", loss_crossings, loss_clocks);
     if (errors != 0) $fatal(1, "%0d failures", errors);
     if (checks == 0 || records_checked == 0 || directed_checks == 0 || model.moved_hits == 0 ||
-        model.lost_total == 0 || stale_records == 0 || model.flushed_entries == 0 ||
+        model.lost_total == 0 || loss_crossings == 0 || loss_clocks != PHASES * loss_crossings ||
+        stale_records == 0 || model.flushed_entries == 0 ||
         model.kept_by_flush == 0 || flush_readers < 2) begin
       $fatal(1, "FAIL: the test did not exercise the region");
     end
