@@ -13,7 +13,7 @@ module tb_gate_reset_core;
   logic                                           clk;
   logic                                           rst_n;
   pixel_analog_t [CORE_SIZE-1:0][CORE_SIZE-1:0]   pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]              hit_or;
+  hit_or_t                                        hit_or;
   logic                                           up_ready;
   logic                                           down_valid;
   col_word_t                                      down_word;

@@ -12,7 +12,7 @@ module omr_core
     input bcast_t bcast_i,  // spine tap, registered here
     input logic [CORE_SIZE-1:0][CORE_SIZE-1:0] discriminator_i,  // [row][col] inside the core
     output pixel_analog_t [CORE_SIZE-1:0][CORE_SIZE-1:0] pixel_analog_o,
-    output logic [HIT_OR_GROUPS-1:0] hit_or_o,  // held for one crossing
+    output hit_or_t hit_or_o,  // held for one crossing
     input logic up_valid_i,
     input col_word_t up_word_i,
     output logic up_ready_o,
@@ -86,6 +86,7 @@ module omr_core
   logic [REGIONS-1:0][PIXELS-1:0][TOT_W-1:0] region_tot;
   logic [REGIONS-1:0]                        region_read;
   logic [REGIONS-1:0][       2:0]            region_lost;
+  logic [REGIONS-1:0]                        region_loss;
   logic [REGIONS-1:0]                        region_match;
   logic [REGIONS-1:0][ TAG_W-1:0]            region_match_tag;
   logic [  TAG_W-1:0]                        read_tag;
@@ -119,6 +120,7 @@ module omr_core
         .tot_o          (region_tot[region]),
         .read_i         (region_read[region]),
         .lost_o         (region_lost[region]),
+        .loss_o         (region_loss[region]),
         .match_o        (region_match[region]),
         .match_tag_o    (region_match_tag[region])
     );
@@ -219,18 +221,21 @@ module omr_core
 
   // HIT-OR GROUPS
   // Group g = 2*(row mod 2) + (col mod 2). Loaded on the strobe that samples
-  // the crossing, so the value holds for the following crossing.
-  logic [HIT_OR_GROUPS-1:0] hit_or_d;
-  logic [HIT_OR_GROUPS-1:0] hit_or_q;
+  // the crossing, so the value holds for the following crossing. The regions
+  // hold their loss bits for that crossing, so the loss bit loaded here is
+  // one crossing behind the groups and ignores the hit-OR enables.
+  hit_or_t hit_or_d;
+  hit_or_t hit_or_q;
 
   always_comb begin
     hit_or_d = '0;
     for (int row = 0; row < CORE_SIZE; row++) begin
       for (int col = 0; col < CORE_SIZE; col++) begin
-        hit_or_d[2*(row%2)+(col%2)] = hit_or_d[2*(row%2)+(col%2)] |
+        hit_or_d.group[2*(row%2)+(col%2)] = hit_or_d.group[2*(row%2)+(col%2)] |
             (discriminator_i[row][col] & cfg[row][col].hit_or_en);
       end
     end
+    hit_or_d.lost = |region_loss;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -260,5 +265,7 @@ module omr_core
   `OMR_ASSERT(a_lost_no_wrap, 32'(lost_i) + 32'(core_lost_q) < (32'(1) << LOSS_W), clk_i, rst_n)
   `OMR_ASSERT(a_flush_clears, bcast_q.flush |=> !down_valid_o && region_tagged == '0, clk_i, rst_n)
   `OMR_ASSERT_KNOWN(a_down_valid_known, down_valid_o, clk_i, rst_n)
+  `OMR_ASSERT_KNOWN(a_hit_or_known, hit_or_o, clk_i, rst_n)
+  `OMR_ASSERT(a_hit_or_held, !bcast_q.bx_strobe |=> $stable(hit_or_o), clk_i, rst_n)
 
 endmodule

@@ -37,20 +37,20 @@ module tb_bcast_upset;
   `include "upset_bench.svh"
 
   // DESIGN UNDER TEST
-  bcast_t        [    CORE_COLS-1:0]                foot;
-  logic                                             strobe;
-  logic                                             spine_seu;
-  pixel_analog_t [    CORE_SIZE-1:0][CORE_SIZE-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]                hit_or;
-  logic                                             up_ready;
-  logic                                             down_valid;
-  col_word_t                                        down_word;
-  logic          [       LOSS_W-1:0]                lost_out;
-  pixcfg_rsp_t                                      pixcfg_rsp;
-  logic                                             core_seu;
-  logic                                             token_valid;
-  col_word_t                                        token_word;
-  logic                                             head_seu;
+  bcast_t        [CORE_COLS-1:0]                foot;
+  logic                                         strobe;
+  logic                                         spine_seu;
+  pixel_analog_t [CORE_SIZE-1:0][CORE_SIZE-1:0] pixel_analog;
+  hit_or_t                                      hit_or;
+  logic                                         up_ready;
+  logic                                         down_valid;
+  col_word_t                                    down_word;
+  logic          [   LOSS_W-1:0]                lost_out;
+  pixcfg_rsp_t                                  pixcfg_rsp;
+  logic                                         core_seu;
+  logic                                         token_valid;
+  col_word_t                                    token_word;
+  logic                                         head_seu;
 
   omr_broadcast #(
       .CORE_COLS(CORE_COLS),

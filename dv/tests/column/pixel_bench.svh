@@ -44,6 +44,7 @@ longint first_crossing = 1;  // earliest crossing a trigger may name
 // CROSSINGS AND TAGS
 bit triggered[HISTORY];
 logic [HIT_OR_GROUPS-1:0] hit_or_expected[HISTORY];
+bit loss_expected[HISTORY];  // an edge of the crossing found its region full
 int unsigned free_tags[$];
 int unsigned trigger_percent = 0;
 int unsigned ready_percent = 100;
@@ -144,6 +145,7 @@ function automatic void clear_model();
   for (int slot = 0; slot < HISTORY; slot++) begin
     triggered[slot] = 1'b0;
     hit_or_expected[slot] = '0;
+    loss_expected[slot] = 1'b0;
   end
   free_tags.delete();
   for (int tag = 0; tag < NUM_TAGS; tag++) begin

@@ -24,20 +24,20 @@ module tb_core;
   `include "column_bench.svh"
 
   // DESIGN UNDER TEST
-  bcast_t                                           bcast;
-  logic          [    CORE_SIZE-1:0][CORE_SIZE-1:0] discriminator;
-  pixel_analog_t [    CORE_SIZE-1:0][CORE_SIZE-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]                hit_or;
-  logic                                             up_valid;
-  col_word_t                                        up_word;
-  logic                                             up_ready;
-  logic                                             down_valid;
-  col_word_t                                        down_word;
-  logic                                             down_ready;
-  logic          [       LOSS_W-1:0]                lost_in;
-  logic          [       LOSS_W-1:0]                lost_out;
-  pixcfg_rsp_t                                      pixcfg_rsp;
-  logic                                             seu;
+  bcast_t                                       bcast;
+  logic          [CORE_SIZE-1:0][CORE_SIZE-1:0] discriminator;
+  pixel_analog_t [CORE_SIZE-1:0][CORE_SIZE-1:0] pixel_analog;
+  hit_or_t                                      hit_or;
+  logic                                         up_valid;
+  col_word_t                                    up_word;
+  logic                                         up_ready;
+  logic                                         down_valid;
+  col_word_t                                    down_word;
+  logic                                         down_ready;
+  logic          [   LOSS_W-1:0]                lost_in;
+  logic          [   LOSS_W-1:0]                lost_out;
+  pixcfg_rsp_t                                  pixcfg_rsp;
+  logic                                         seu;
 
   omr_core #(
       .BUFFER_DEPTH(BUFFER_DEPTH)
@@ -142,12 +142,14 @@ module tb_core;
       end
     end
     hit_or_expected[slot] = hit_or_groups();
+    loss_expected[slot]   = 1'b0;
 
     // Entries, or loss when the buffer is full
     for (int region = 0; region < REGIONS; region++) begin
       if (hit_map[slot][region] != '0) begin
         if (occupancy[region] >= int'(BUFFER_DEPTH)) begin
           lost_expected += $countones(hit_map[slot][region]);
+          loss_expected[slot]   = 1'b1;
           hit_map[slot][region] = '0;
           hit_tot[slot][region] = '0;
         end else begin
@@ -397,17 +399,34 @@ module tb_core;
   // HIT-OR
   // The core shows crossing x on every clock after the strobe that samples
   // it, up to and including the next strobe. The matrix edge adds a crossing.
+  // The loss bit shown with the groups of crossing x is that of crossing x-1.
   int unsigned hit_or_checked = 0;
   int unsigned group_high         [HIT_OR_GROUPS];
   int unsigned group_low          [HIT_OR_GROUPS];
+  int unsigned loss_high = 0;
+  int unsigned loss_low = 0;
 
   always @(posedge clk) begin
     if (rst_n && clock_count > ORIGIN + PHASES) begin
       longint x;
       x = (clock_count - ORIGIN - 1) / PHASES;
       if (x >= 1 && x <= planned_crossing) begin
-        check(hit_or == hit_or_expected[x%HISTORY], $sformatf(
-              "hit-OR %b after crossing %0d, expected %b", hit_or, x, hit_or_expected[x%HISTORY]));
+        check(
+            hit_or.group == hit_or_expected[x%HISTORY], $sformatf(
+            "hit-OR %b after crossing %0d, expected %b", hit_or.group, x, hit_or_expected[x%HISTORY]
+            ));
+        check(hit_or.lost == loss_expected[(x-1)%HISTORY], $sformatf(
+              "loss bit %b after crossing %0d, expected %b from crossing %0d",
+              hit_or.lost,
+              x,
+              loss_expected[(x-1)%HISTORY],
+              x - 1
+              ));
+        if (loss_expected[(x-1)%HISTORY]) begin
+          loss_high++;
+        end else begin
+          loss_low++;
+        end
         hit_or_checked++;
         for (int group = 0; group < HIT_OR_GROUPS; group++) begin
           if (hit_or_expected[x%HISTORY][group]) begin
@@ -629,6 +648,7 @@ module tb_core;
       while (planned_crossing < x + BUFFER_DEPTH + 6) @(negedge clk);
       wait_crossings(EXPIRY + 4);
       check(lost_expected > lost_before, "the full buffers lost nothing in the model");
+      check(loss_high >= PHASES, "the loss bit was never expected high");
     end
 
     // Readout: hit-OR on a sample of pixels, every pixel enabled
@@ -755,18 +775,20 @@ module tb_core;
     $display("  %0d stale waits, %0d down words and %0d stalled words from above", flush_met_wait,
              flush_met_words, flush_met_up);
     finish_test($sformatf(
-                "core: %0d own records, %0d passed, %0d tokens, %0d multi-region tags, %0d reads, %0d lost, %0d hit-OR crossings",
+                "core: %0d own records, %0d passed, %0d tokens, %0d multi-region tags, %0d reads, %0d lost, %0d hit-OR clocks (%0d with the loss bit)",
                 own_records,
                 passed_records,
                 tokens_seen,
                 multi_region_tags,
                 reads_checked,
                 lost_expected,
-                hit_or_checked
+                hit_or_checked,
+                loss_high
                 ),
                 own_records > 100 && passed_records > 100 && multi_region_tags > 10 &&
                     reads_checked > 100 && reads_unanswerable > 10 && lost_checked > 100 &&
-                    hit_or_checked > 1000 && flushes > 5 && flush_cleared == flushes &&
+                    hit_or_checked > 1000 && loss_high >= PHASES && loss_low > 1000 &&
+                    flushes > 5 && flush_cleared == flushes &&
                     flushed_words != 0 && kept_records != 0 && flush_met_wait != 0 &&
                     flush_met_words != 0 && flush_met_up != 0);
   end
