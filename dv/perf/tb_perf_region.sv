@@ -41,6 +41,7 @@ module tb_perf_region;
         .tot_o          (),
         .read_i         (1'b0),
         .lost_o         (lost[region]),
+        .loss_o         (),
         .match_o        (),
         .match_tag_o    ()
     );

@@ -10,18 +10,18 @@ module omr_column
     parameter int unsigned SPAN = 12,  // core rows between spine registers
     localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  bcast_t                                           bcast_i,          // column foot
-    input  logic          [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator_i,
-    output pixel_analog_t [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog_o,
-    output logic          [HIT_OR_GROUPS-1:0]                hit_or_o,
-    output logic                                             col_valid_o,
-    output col_word_t                                        col_word_o,
-    input  logic                                             col_ready_i,
-    output logic          [       LOSS_W-1:0]                col_lost_o,
-    output pixcfg_rsp_t                                      pixcfg_rsp_o,
-    output logic                                             seu_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  bcast_t                                        bcast_i,          // column foot
+    input  logic          [PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator_i,
+    output pixel_analog_t [PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog_o,
+    output hit_or_t                                       hit_or_o,
+    output logic                                          col_valid_o,
+    output col_word_t                                     col_word_o,
+    input  logic                                          col_ready_i,
+    output logic          [    LOSS_W-1:0]                col_lost_o,
+    output pixcfg_rsp_t                                   pixcfg_rsp_o,
+    output logic                                          seu_o
 );
 
   // Segment s holds the SPAN core rows starting s*SPAN rows above the
@@ -109,12 +109,12 @@ module omr_column
     logic        seu;
   } return_t;
 
-  logic      [ CORE_ROWS:0]                                bus_valid;  // index r enters core row r
-  col_word_t [ CORE_ROWS:0]                                bus_word;
-  logic      [ CORE_ROWS:0]                                bus_ready;
-  logic      [ CORE_ROWS:0][LOSS_W-1:0]                    lost;
-  logic      [ROW_HOPS-1:0][  SPAN-1:0][HIT_OR_GROUPS-1:0] member_hit_or;
-  return_t   [ROW_HOPS-1:0][  SPAN-1:0]                    member_return;
+  logic      [ CORE_ROWS:0]             bus_valid;  // index r enters core row r
+  col_word_t [ CORE_ROWS:0]             bus_word;
+  logic      [ CORE_ROWS:0]             bus_ready;
+  logic      [ CORE_ROWS:0][LOSS_W-1:0] lost;
+  hit_or_t   [ROW_HOPS-1:0][  SPAN-1:0] member_hit_or;
+  return_t   [ROW_HOPS-1:0][  SPAN-1:0] member_return;
 
   assign bus_valid[0] = head_valid;
   assign bus_word[0]  = head_word;
@@ -162,9 +162,9 @@ module omr_column
   // RETURN PATHS
   // One register per segment, merged by OR towards the periphery. At most one
   // core answers a read. Corrections that meet on one clock count once.
-  logic                                      head_seu_q;
-  logic    [ROW_HOPS-1:0][HIT_OR_GROUPS-1:0] hit_or_q;
-  return_t [ROW_HOPS-1:0]                    return_q;
+  logic                   head_seu_q;
+  hit_or_t [ROW_HOPS-1:0] hit_or_q;
+  return_t [ROW_HOPS-1:0] return_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,10 +175,10 @@ module omr_column
   end
 
   for (genvar segment = 0; segment < ROW_HOPS; segment++) begin : g_return
-    logic    [HIT_OR_GROUPS-1:0] above_hit_or;
-    return_t                     above_return;
-    logic    [HIT_OR_GROUPS-1:0] hit_or_d;
-    return_t                     return_d;
+    hit_or_t above_hit_or;
+    return_t above_return;
+    hit_or_t hit_or_d;
+    return_t return_d;
 
     if (segment + 1 < ROW_HOPS) begin : g_above
       assign above_hit_or = hit_or_q[segment+1];

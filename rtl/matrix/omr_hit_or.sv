@@ -1,4 +1,4 @@
-// Pipelined OR of the column hit-OR groups along the periphery edge.
+// Pipelined OR of the column hit-OR groups and loss bits along the periphery edge.
 `include "omr_assert.svh"
 
 module omr_hit_or
@@ -7,11 +7,12 @@ module omr_hit_or
     parameter int unsigned CORE_COLS = 56,
     parameter int unsigned SPAN = 12  // columns between edge registers
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        strobe_i,
-    input  logic [    CORE_COLS-1:0][HIT_OR_GROUPS-1:0] column_hit_or_i,
-    output logic [HIT_OR_GROUPS-1:0]                    hit_or_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        strobe_i,
+    input  hit_or_t [    CORE_COLS-1:0] column_hit_or_i,
+    output logic    [HIT_OR_GROUPS-1:0] hit_or_o,
+    output logic                        lost_o            // one crossing behind hit_or_o
 );
 
   localparam int unsigned LEFT_COLS = CORE_COLS / 2;
@@ -25,10 +26,10 @@ module omr_hit_or
   `OMR_ASSERT_INIT(a_hops_fit, COL_HOPS < PHASES)
 
   // EDGE STATIONS
-  logic [HIT_OR_GROUPS-1:0] edge_or;
+  hit_or_t edge_or;
 
   omr_edge_or #(
-      .WIDTH    (HIT_OR_GROUPS),
+      .WIDTH    ($bits(hit_or_t)),
       .CORE_COLS(CORE_COLS),
       .SPAN     (SPAN)
   ) u_edge (
@@ -39,7 +40,7 @@ module omr_hit_or
   );
 
   // OUTPUT, ONE CROSSING PER VALUE
-  logic [HIT_OR_GROUPS-1:0] hit_or_q;
+  hit_or_t hit_or_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -49,9 +50,12 @@ module omr_hit_or
     end
   end
 
-  assign hit_or_o = hit_or_q;
+  assign hit_or_o = hit_or_q.group;
+  assign lost_o   = hit_or_q.lost;
 
   `OMR_ASSERT(a_hold_crossing, !strobe_i |=> $stable(hit_or_o), clk_i, rst_ni)
+  `OMR_ASSERT(a_lost_held, !strobe_i |=> $stable(lost_o), clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_hit_or_known, hit_or_o, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_lost_known, lost_o, clk_i, rst_ni)
 
 endmodule

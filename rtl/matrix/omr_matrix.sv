@@ -1,4 +1,4 @@
-// Pixel matrix: edge spine, core columns, hit-OR and the configuration return along the edge.
+// Pixel matrix: edge spine, core columns, hit-OR with the loss bit and the configuration return.
 `include "omr_assert.svh"
 
 module omr_matrix
@@ -21,6 +21,7 @@ module omr_matrix
     output col_word_t [CORE_COLS-1:0] col_word_o,
     input logic [CORE_COLS-1:0] col_ready_i,
     output logic [CORE_COLS-1:0][LOSS_W-1:0] col_lost_o,
+    output logic lost_o,  // loss bit of crossing n during crossing n + LOSS_DELAY
     output pixcfg_rsp_t pixcfg_rsp_o,
     output logic seu_o  // triplicated state corrected
 );
@@ -84,8 +85,8 @@ module omr_matrix
     logic        seu;
   } return_t;
 
-  logic    [CORE_COLS-1:0][HIT_OR_GROUPS-1:0] column_hit_or;
-  return_t [CORE_COLS-1:0]                    column_return;
+  hit_or_t [CORE_COLS-1:0] column_hit_or;
+  return_t [CORE_COLS-1:0] column_return;
 
   for (genvar column = 0; column < CORE_COLS; column++) begin : g_column
     logic          [PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator;
@@ -126,7 +127,8 @@ module omr_matrix
       .rst_ni         (rst_n),
       .strobe_i       (strobe),
       .column_hit_or_i(column_hit_or),
-      .hit_or_o       (hit_or_o)
+      .hit_or_o       (hit_or_o),
+      .lost_o         (lost_o)
   );
 
   // CONFIGURATION RETURN ALONG THE EDGE

@@ -33,14 +33,14 @@ module tb_column_bcast_upset;
   `include "upset_bench.svh"
 
   // DESIGN UNDER TEST
-  logic          [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator = '0;
-  pixel_analog_t [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]                hit_or;
-  logic                                             col_valid;
-  col_word_t                                        col_word;
-  logic          [       LOSS_W-1:0]                col_lost;
-  pixcfg_rsp_t                                      pixcfg_rsp;
-  logic                                             seu;
+  logic          [PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator = '0;
+  pixel_analog_t [PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
+  hit_or_t                                       hit_or;
+  logic                                          col_valid;
+  col_word_t                                     col_word;
+  logic          [    LOSS_W-1:0]                col_lost;
+  pixcfg_rsp_t                                   pixcfg_rsp;
+  logic                                          seu;
 
   omr_column #(
       .CORE_ROWS(CORE_ROWS),

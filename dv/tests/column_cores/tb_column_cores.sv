@@ -24,16 +24,16 @@ module tb_column_cores;
   `include "column_bench.svh"
 
   // DESIGN UNDER TEST
-  bcast_t                                           bcast;
-  logic          [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator;
-  pixel_analog_t [   PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
-  logic          [HIT_OR_GROUPS-1:0]                hit_or;
-  logic                                             col_valid;
-  col_word_t                                        col_word;
-  logic                                             col_ready;
-  logic          [       LOSS_W-1:0]                col_lost;
-  pixcfg_rsp_t                                      pixcfg_rsp;
-  logic                                             seu;
+  bcast_t                                        bcast;
+  logic          [PIXEL_ROWS-1:0][CORE_SIZE-1:0] discriminator;
+  pixel_analog_t [PIXEL_ROWS-1:0][CORE_SIZE-1:0] pixel_analog;
+  hit_or_t                                       hit_or;
+  logic                                          col_valid;
+  col_word_t                                     col_word;
+  logic                                          col_ready;
+  logic          [    LOSS_W-1:0]                col_lost;
+  pixcfg_rsp_t                                   pixcfg_rsp;
+  logic                                          seu;
 
   omr_column #(
       .CORE_ROWS   (CORE_ROWS),
@@ -171,11 +171,13 @@ module tb_column_cores;
       end
     end
 
+    loss_expected[slot] = 1'b0;
     for (int row = 0; row < CORE_ROWS; row++) begin
       for (int region = 0; region < REGIONS; region++) begin
         if (hit_map[slot][row][region] != '0) begin
           if (occupancy[row][region] >= int'(BUFFER_DEPTH)) begin
             lost_expected += $countones(hit_map[slot][row][region]);
+            loss_expected[slot] = 1'b1;
             hit_map[slot][row][region] = '0;
             hit_tot[slot][row][region] = '0;
           end else begin
@@ -310,18 +312,31 @@ module tb_column_cores;
   end
 
   // HIT-OR
-  // Just before the edge that samples crossing x+1 the column shows crossing x.
+  // Just before the edge that samples crossing x+1 the column shows crossing x,
+  // with the loss bit of crossing x-1.
   int unsigned hit_or_checked = 0;
+  int unsigned loss_high = 0;
 
   always @(posedge clk) begin
     if (rst_n && clock_count >= ORIGIN + 2 * PHASES && (clock_count - ORIGIN) % PHASES == 0) begin
       longint x;
       x = (clock_count - ORIGIN) / PHASES - 1;
       if (x >= 1 && x <= planned_crossing) begin
-        check(hit_or == hit_or_expected[x%HISTORY], $sformatf(
-              "column hit-OR %b in crossing %0d, expected %b", hit_or, x, hit_or_expected[x%HISTORY]
+        check(hit_or.group == hit_or_expected[x%HISTORY], $sformatf(
+              "column hit-OR %b in crossing %0d, expected %b",
+              hit_or.group,
+              x,
+              hit_or_expected[x%HISTORY]
+              ));
+        check(hit_or.lost == loss_expected[(x-1)%HISTORY], $sformatf(
+              "column loss bit %b with crossing %0d, expected %b from crossing %0d",
+              hit_or.lost,
+              x,
+              loss_expected[(x-1)%HISTORY],
+              x - 1
               ));
         hit_or_checked++;
+        loss_high += loss_expected[(x-1)%HISTORY];
       end
     end
   end
@@ -629,7 +644,7 @@ module tb_column_cores;
                 lost_seen
                 ),
                 tokens_seen != 0 && words_seen != tokens_seen && reads_checked != 0 &&
-                    hit_or_checked != 0 && flushes > 5 && flush_cleared == flushes &&
+                    hit_or_checked != 0 && loss_high != 0 && flushes > 5 && flush_cleared == flushes &&
                     flushed_words != 0 && kept_records != 0 && flush_met_hold != 0 &&
                     flush_met_stall != 0);
   end

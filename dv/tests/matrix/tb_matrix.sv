@@ -32,6 +32,7 @@ module tb_matrix;
   col_word_t     [    CORE_COLS-1:0]                 col_word;
   logic          [    CORE_COLS-1:0]                 col_ready;
   logic          [    CORE_COLS-1:0][    LOSS_W-1:0] col_lost;
+  logic                                              lost;
   pixcfg_rsp_t                                       pixcfg_rsp;
   logic                                              seu;
 
@@ -51,6 +52,7 @@ module tb_matrix;
       .col_word_o     (col_word),
       .col_ready_i    (col_ready),
       .col_lost_o     (col_lost),
+      .lost_o         (lost),
       .pixcfg_rsp_o   (pixcfg_rsp),
       .seu_o          (seu)
   );
@@ -162,6 +164,7 @@ module tb_matrix;
       end
     end
     hit_or_expected[slot] = hit_or_groups();
+    loss_expected[slot]   = 1'b0;
 
     for (int column = 0; column < CORE_COLS; column++) begin
       for (int row = 0; row < CORE_ROWS; row++) begin
@@ -169,6 +172,7 @@ module tb_matrix;
           if (hit_map[slot][column][row][region] != '0) begin
             if (occupancy[column][row][region] >= int'(BUFFER_DEPTH)) begin
               lost_expected[column] += $countones(hit_map[slot][column][row][region]);
+              loss_expected[slot] = 1'b1;
               hit_map[slot][column][row][region] = '0;
               hit_tot[slot][column][row][region] = '0;
             end else begin
@@ -378,6 +382,29 @@ module tb_matrix;
     end
   end
 
+  // LOSS BIT
+  // Crossing n shows on lost_o through every clock of crossing n + LOSS_DELAY.
+  int unsigned loss_checked = 0;
+  int unsigned loss_high = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && clock_count > ORIGIN + LOSS_DELAY * PHASES) begin
+      longint x;
+      x = (clock_count - ORIGIN - 1) / PHASES - (LOSS_DELAY - 1);
+      if (x >= 0 && x <= planned_crossing) begin
+        check(lost == loss_expected[x%HISTORY], $sformatf(
+              "loss bit %b in crossing %0d, expected %b from crossing %0d",
+              lost,
+              x + LOSS_DELAY,
+              loss_expected[x%HISTORY],
+              x
+              ));
+        loss_checked++;
+        loss_high += loss_expected[x%HISTORY];
+      end
+    end
+  end
+
   // COLUMN OUTPUTS
   int unsigned records_seen = 0;
   int unsigned tokens_seen = 0;
@@ -518,7 +545,7 @@ module tb_matrix;
 
     // Outputs held at zero in reset
     repeat (RESET_CLOCKS) @(negedge clk);
-    check(hit_or == '0 && col_valid == '0 && pixcfg_rsp == '0 && seu == 1'b0,
+    check(hit_or == '0 && lost == 1'b0 && col_valid == '0 && pixcfg_rsp == '0 && seu == 1'b0,
           "outputs not zero in reset");
     release_reset(2);
     repeat (ORIGIN - 8) @(negedge clk);
@@ -609,6 +636,7 @@ module tb_matrix;
     wait_crossings(EXPIRY + 4);
     check_loss();
     check(loss_cases > 0 && lost_expected[0] > 0, "the loss case lost nothing in the model");
+    check(loss_high >= PHASES, "the loss bit was never expected high in the loss case");
 
     // Readout traffic with back-pressure and upsets
     density = READOUT_DENSITY;
@@ -674,14 +702,17 @@ module tb_matrix;
     $display("flush: %0d flushes, %0d words dropped, %0d kept records, %0d busy and %0d stalled",
              flushes, flushed_words, kept_records, flush_met_words, flush_met_stall);
     finish_test($sformatf(
-                "matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d records",
+                "matrix: %0d latency checks, %0d reads, %0d hit-OR crossings (%0d high), %0d loss bit clocks (%0d high), %0d records",
                 latency_checked,
                 reads_checked,
                 hit_or_checked,
                 hit_or_ones,
+                loss_checked,
+                loss_high,
                 records_seen
                 ),
                 latency_checked != 0 && landings_checked != 0 && reads_checked != 0 && tokens_seen != 0 &&
+                    loss_checked > loss_high &&
                     reads_unanswerable != 0 && records_seen != 0 && flushes > 5 &&
                     flush_cleared == flushes && flushed_words != 0 && kept_records != 0 &&
                     flush_met_stall != 0);
