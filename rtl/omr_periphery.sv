@@ -26,6 +26,7 @@ module omr_periphery
     input  col_word_t   [ CORE_COLS-1:0]                  col_word_i,
     output logic        [ CORE_COLS-1:0]                  col_ready_o,
     input  logic        [ CORE_COLS-1:0][     LOSS_W-1:0] col_lost_i,
+    input  logic                                          lost_i,            // matrix loss bit
     input  pixcfg_rsp_t                                   pixcfg_rsp_i,
     input  logic                                          matrix_seu_i
 );
@@ -146,6 +147,8 @@ module omr_periphery
       .ecr_i            (ecr),
       .bcr_i            (bcr),
       .latency_i        (cfg.latency),
+      .lost_i           (lost_i),
+      .tw_enable_i      (cfg.tw_enable),
       .bcast_o          (trigger_bcast),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),

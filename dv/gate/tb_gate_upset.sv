@@ -52,6 +52,7 @@ module tb_gate_upset;
       .col_word_i      (col_word),
       .col_ready_o     (col_ready),
       .col_lost_i      ('0),
+      .lost_i          (1'b0),
       .pixcfg_rsp_i    ('0),
       .matrix_seu_i    (1'b0)
   );

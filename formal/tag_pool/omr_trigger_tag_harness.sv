@@ -17,7 +17,9 @@ module omr_trigger_tag_harness
     input logic                  desc_ready_i,
     input logic                  release_request_i,
     input logic [     TAG_W-1:0] release_pick_i,
-    input logic                  recover_request_i
+    input logic                  recover_request_i,
+    input logic                  lost_i,
+    input logic                  tw_enable_i
 );
 
   localparam logic [PHASE_W-1:0] PULSE_PHASE = PHASE_W'(DECODE_DELAY - 1);
@@ -164,6 +166,8 @@ module omr_trigger_tag_harness
       .ecr_i            (ecr),
       .bcr_i            (bcr),
       .latency_i        (latency),
+      .lost_i           (lost_i),
+      .tw_enable_i      (tw_enable_i),
       .bcast_o          (bcast),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),

@@ -14,6 +14,7 @@ module omr_event_fifo
     input logic push_coalesced_i,
     input logic amend_i,  // rewrite the run count of the newest entry
     input logic [L1ID_W-1:0] amend_count_i,
+    input logic amend_lost_i,  // ORed into the lost flag of the newest entry
     output logic desc_valid_o,
     output event_desc_t desc_o,
     output logic desc_coalesced_o,
@@ -82,6 +83,7 @@ module omr_event_fifo
       mem_q[pointers_q.write_ptr] <= '{coalesced: push_coalesced_i, desc: push_desc_i};
     end else if (amend_i) begin
       mem_q[newest_ptr].desc.run_count <= amend_count_i;
+      mem_q[newest_ptr].desc.lost <= mem_q[newest_ptr].desc.lost || amend_lost_i;
     end
   end
 

@@ -18,6 +18,8 @@ module omr_trigger_manager
     input  logic                           ecr_i,
     input  logic                           bcr_i,
     input  logic        [   LATENCY_W-1:0] latency_i,
+    input  logic                           lost_i,             // loss bit of crossing x - 3
+    input  logic                           tw_enable_i,
     output bcast_t                         bcast_o,
     output logic                           desc_valid_o,
     output event_desc_t                    desc_o,
@@ -43,6 +45,7 @@ module omr_trigger_manager
   localparam int unsigned RUN_RESERVE = 8;  // entries kept for run entries
   localparam int unsigned RUN_THRESHOLD = EVENT_FIFO_DEPTH - RUN_RESERVE;
   localparam logic [PHASE_W-1:0] FLUSH_PHASE = PHASE_W'(5);
+  localparam int unsigned STAMPS = 1 << STAMP_W;
 
   `OMR_ASSERT_INIT(a_num_tags, NUM_TAGS >= 8 && NUM_TAGS <= MAX_TAGS)
   `OMR_ASSERT_INIT(a_max_latency, MAX_LATENCY >= MIN_LATENCY && MAX_LATENCY <= MAX_LATENCY_LIMIT)
@@ -76,6 +79,12 @@ module omr_trigger_manager
     bcast_timing_t timing;
     logic          empty_event;
   } out_t;
+
+  typedef struct packed {
+    logic                 armed;    // ring written from crossing 3 on
+    logic                 set;      // latency changed in the clock before
+    logic [LATENCY_W-1:0] latency;
+  } loss_control_t;
 
   typedef struct packed {
     logic                     pending;  // flush waits for its launch phase
@@ -169,6 +178,79 @@ module omr_trigger_manager
       .q_o        (frame_q),
       .corrected_o(frame_corrected)
   );
+
+  // LOSS RING
+  // One bit per stamp, written in phase 7 of crossing x for crossing x - 3.
+  // The ring is data and is not triplicated. Reset sets every bit, and the
+  // writes start with bit 0 at the end of crossing 3, so the crossings before
+  // reset keep their flag.
+  loss_control_t               loss_q;
+  loss_control_t               loss_d;
+  logic                        loss_corrected;
+  logic          [ STAMPS-1:0] ring_q;
+  logic          [ STAMPS-1:0] ring_d;
+  logic          [ STAMPS-1:0] ring_turned;  // bit s holds the bit of stamp s + 1
+  logic          [STAMP_W-1:0] write_stamp;
+  logic                        ring_write;
+  logic          [        1:0] pair_q;  // bits n + 1 and n of the next issue
+  logic          [        1:0] pair_d;
+  logic                        lost_flag;
+
+  assign write_stamp = crossing_q.stamp - STAMP_W'(LOSS_DELAY);
+  assign ring_write  = boundary && (loss_q.armed || write_stamp == '0);
+
+  always_comb begin
+    loss_d.armed   = loss_q.armed || ring_write;
+    loss_d.set     = (latency_i != loss_q.latency);
+    loss_d.latency = latency_i;
+  end
+
+  omr_tmr_reg #(
+      .WIDTH      ($bits(loss_control_t)),
+      .RESET_VALUE({2'b00, LATENCY_W'(MAX_LATENCY)})
+  ) u_loss_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (loss_d),
+      .q_o        (loss_q),
+      .corrected_o(loss_corrected)
+  );
+
+  // A latency change sets every bit one clock after it arrives. A write on
+  // the same edge keeps its own loss bit, so the set covers crossings up to
+  // the one before the bit being written.
+  always_comb begin
+    ring_d = loss_q.set ? '1 : ring_q;
+    if (ring_write) begin
+      ring_d[write_stamp] = lost_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q <= '1;
+    end else begin
+      ring_q <= ring_d;
+    end
+  end
+
+  // In the pulse phase frame_d already holds the stamp of the next slot, so
+  // both bits are read one clock early to keep the 512:1 mux off the issue
+  // path. Writes fall only on crossing boundaries, so only a set can change
+  // the bits between the read and the slot.
+  assign ring_turned = {ring_q[0], ring_q[STAMPS-1:1]};
+  assign pair_d = loss_q.set ? 2'b11 : {ring_turned[frame_d.stamp], ring_q[frame_d.stamp]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= 2'b11;
+    end else begin
+      pair_q <= pair_d;
+    end
+  end
+
+  assign lost_flag = pair_q[0] || (tw_enable_i && pair_q[1]);
 
   // TAG POOL
   logic             tag_valid;
@@ -267,6 +349,7 @@ module omr_trigger_manager
     push_desc.trigger_tag = frame_q.trigger_tag;
     push_desc.position    = frame_q.position;
     push_desc.empty       = !with_tag;
+    push_desc.lost        = lost_flag;
     push_desc.tag         = with_tag ? tag : '0;
     push_desc.run_count   = L1ID_W'(1);
   end
@@ -319,6 +402,7 @@ module omr_trigger_manager
       .push_coalesced_i(open_new),
       .amend_i         (extend),
       .amend_count_i   (run_d.count),
+      .amend_lost_i    (lost_flag),
       .desc_valid_o    (desc_valid_o),
       .desc_o          (desc_o),
       .desc_coalesced_o(desc_coalesced_o),
@@ -444,7 +528,7 @@ module omr_trigger_manager
     end else begin
       seu_q <= phase_corrected || crossing_corrected || frame_corrected || tag_seu
                || command_corrected || l1id_corrected || run_corrected || fifo_seu
-               || applied_corrected || out_corrected || recovery_corrected;
+               || applied_corrected || out_corrected || recovery_corrected || loss_corrected;
     end
   end
 
@@ -481,6 +565,10 @@ module omr_trigger_manager
   `OMR_ASSERT_KNOWN(a_command_known, {ecr_i, bcr_i}, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_latency_known, latency_i, clk_i, rst_ni)
   `OMR_ASSERT_KNOWN(a_recover_known, recover_i, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_lost_known, ring_write ? lost_i : 1'b0, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_tw_enable_known, issue ? tw_enable_i : 1'b0, clk_i, rst_ni)
+  `OMR_ASSERT(a_lost_read_ahead,
+              slot |-> pair_q == {ring_turned[frame_q.stamp], ring_q[frame_q.stamp]}, clk_i, rst_ni)
   `OMR_COVER(c_run_extended, extend, clk_i, rst_ni)
   `OMR_COVER(c_closure_deferred, slot && command_q.close && !close, clk_i, rst_ni)
   `OMR_COVER(c_four_crossings, trigger_valid_i && trigger_pattern_i == '1, clk_i, rst_ni)
@@ -490,5 +578,8 @@ module omr_trigger_manager
              clk_i, rst_ni)
   `OMR_COVER(c_empty_event, out_q.empty_event, clk_i, rst_ni)
   `OMR_COVER(c_issue_held, issue && !nearly_full && grant_hold, clk_i, rst_ni)
+  `OMR_COVER(c_lost_issued, issue && lost_flag, clk_i, rst_ni)
+  `OMR_COVER(c_lost_run_extended, extend && lost_flag, clk_i, rst_ni)
+  `OMR_COVER(c_set_with_write, loss_q.set && ring_write, clk_i, rst_ni)
 
 endmodule

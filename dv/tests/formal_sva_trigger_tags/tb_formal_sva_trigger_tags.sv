@@ -20,6 +20,8 @@ module tb_formal_sva_trigger_tags;
   logic                         release_request;
   logic        [     TAG_W-1:0] release_pick;
   logic                         recover_request;
+  logic                         lost;
+  logic                         tw_enable;
   int unsigned                  recover_permille;
   int unsigned                  tag_broadcasts;
   int unsigned                  releases;
@@ -43,7 +45,9 @@ module tb_formal_sva_trigger_tags;
       .desc_ready_i     (desc_ready),
       .release_request_i(release_request),
       .release_pick_i   (release_pick),
-      .recover_request_i(recover_request)
+      .recover_request_i(recover_request),
+      .lost_i           (lost),
+      .tw_enable_i      (tw_enable)
   );
 
   always @(posedge clk) begin
@@ -62,8 +66,10 @@ module tb_formal_sva_trigger_tags;
         break;
       end
     end
-    release_pick <= TAG_W'(pick);
+    release_pick    <= TAG_W'(pick);
     recover_request <= $urandom_range(999) < recover_permille;
+    lost            <= 1'($urandom);
+    tw_enable       <= 1'($urandom);
     if (u_harness.rst_n) begin
       if (u_harness.bcast.trig_valid) tag_broadcasts++;
       if (u_harness.release_valid) releases++;
