@@ -27,7 +27,7 @@ module tb_trigger_manager;
   parameter int unsigned MAX_LATENCY = 500;
 
   localparam longint WATCHDOG_CLOCKS = 4_000_000;
-  localparam int UPSET_TARGETS = 12;
+  localparam int UPSET_TARGETS = 13;
 
   typedef enum int {
     FRAME_IDLE,
@@ -59,6 +59,8 @@ module tb_trigger_manager;
   logic                           ecr = 1'b0;
   logic                           bcr = 1'b0;
   logic        [   LATENCY_W-1:0] latency = LATENCY_W'(MAX_LATENCY);
+  logic                           lost = 1'b0;
+  logic                           tw_enable = 1'b0;
   bcast_t                         bcast;
   logic                           desc_valid;
   event_desc_t                    desc;
@@ -91,6 +93,8 @@ module tb_trigger_manager;
       .ecr_i            (ecr),
       .bcr_i            (bcr),
       .latency_i        (latency),
+      .lost_i           (lost),
+      .tw_enable_i      (tw_enable),
       .bcast_o          (bcast),
       .desc_valid_o     (desc_valid),
       .desc_o           (desc),
@@ -126,11 +130,11 @@ module tb_trigger_manager;
   int                       release_max = 64;
   int                       recover_permille = 0;  // chance per clock of a recovery
   int                       frame_offset = 0;
-  frame_cmd_t               frames                                                  [       $];
-  release_t                 releases                                                [       $];
+  frame_cmd_t               frames                                                   [       $];
+  release_t                 releases                                                 [       $];
 
   // independent checks
-  bit                       in_flight                                               [MAX_TAGS];
+  bit                       in_flight                                                [MAX_TAGS];
   bit                       expire_seen = 1'b0;
   logic       [STAMP_W-1:0] expire_last;
   bit                       l1id_started = 1'b0;
@@ -138,6 +142,21 @@ module tb_trigger_manager;
   int                       ecr_groups = 0;
   int                       restarts_seen = 0;
   bit                       ecr_last = 1'b0;  // last frame sent was an ECR
+
+  // lost-hit flag, knobs and a second expectation kept by unwrapped crossing
+  int                       lost_percent = 25;
+  int                       tw_mode = 2;  // association off, on, or random per clock
+  bit                       lost_driven                                              [longint];
+  longint                   flag_floor = -1;  // crossings up to here are flagged
+  bit                       floor_by_set = 1'b0;
+  int                       latency_seen = -1;
+  bit                       set_pending = 1'b0;
+  bit                       lost_expected                                            [       $];
+  int                       before_reset_events = 0;
+  int                       set_edge_flagged = 0;  // crossing w-4, own bit clear
+  int                       set_edge_own = 0;  // crossing w-3
+  longint                   same_write_crossing = -1;
+  int                       same_write_events = 0;
 
   // OUTPUT CHECKS
   task automatic check_reset_outputs();
@@ -215,12 +234,58 @@ module tb_trigger_manager;
     end
   endtask
 
+  // LOST-HIT FLAG BY CROSSING
+  // The ring holds bit m from its write in crossing m + 3. Crossings up to
+  // flag_floor were set by reset or by a latency change.
+  function automatic bit crossing_flag(longint m);
+    if (m <= flag_floor) return 1'b1;
+    if (!lost_driven.exists(m)) begin
+      `TM_CHECK(0, $sformatf("flag of crossing %0d read before its write", m))
+      return 1'b1;
+    end
+    return lost_driven[m];
+  endfunction
+
+  function automatic bit issue_flag(longint n, bit association);
+    if (n < 0) before_reset_events++;
+    if (floor_by_set && n == flag_floor && lost_driven.exists(n) && !lost_driven[n]) begin
+      set_edge_flagged++;
+    end
+    if (floor_by_set && n == flag_floor + 1) set_edge_own++;
+    if (same_write_crossing >= 0 && n >= same_write_crossing - 4 && n <= same_write_crossing) begin
+      same_write_events++;
+    end
+    return crossing_flag(n) || (association && crossing_flag(n + 1));
+  endfunction
+
+  // The issue reads the ring as it stands before the edge, so the set and the
+  // write of this edge come after it.
+  task automatic lost_step(tm_inputs_t in, longint crossing_now, int phase_now);
+    case (model.issued)
+      ISSUE_PUSH: lost_expected.push_back(issue_flag(model.issued_crossing, in.tw_enable));
+      ISSUE_EXTEND: begin
+        bit flag = issue_flag(model.issued_crossing, in.tw_enable);
+        lost_expected[$] = lost_expected[$] || flag;
+      end
+      default: ;
+    endcase
+    if (set_pending) begin
+      flag_floor   = crossing_now - LOSS_CROSSINGS - 1;
+      floor_by_set = 1'b1;
+    end
+    set_pending  = (latency_seen >= 0 && in.latency != latency_seen);
+    latency_seen = in.latency;
+    if (phase_now == PHASES - 1) lost_driven[crossing_now-LOSS_CROSSINGS] = in.lost;
+  endtask
+
   // STIMULUS AND MODEL STEP
   task automatic drive_and_step();
     tm_inputs_t in;
     bit         pop;
     tm_entry_t  popped;
     frame_cmd_t frame;
+    longint     crossing_now = model.crossing;
+    int         phase_now = model.phase;
 
     in = '{default: 0};
     in.latency = int'(latency);
@@ -238,8 +303,10 @@ module tb_trigger_manager;
       if (in.ecr || in.trigger) ecr_last = in.ecr;
     end
 
-    in.ready   = ($urandom_range(99) < ready_percent);
+    in.ready = ($urandom_range(99) < ready_percent);
     in.recover = model.can_recover() && ($urandom_range(999) < recover_permille);
+    in.lost = ($urandom_range(99) < lost_percent);
+    in.tw_enable = (tw_mode == 2) ? 1'($urandom_range(1)) : 1'(tw_mode);
 
     if (!release_hold && releases.size() > 0 && releases[0].due <= cycle) begin
       release_t head = releases.pop_front();
@@ -257,8 +324,11 @@ module tb_trigger_manager;
     release_valid   = in.release_valid;
     release_tag     = TAG_W'(in.release_tag);
     recover         = in.recover;
+    lost            = in.lost;
+    tw_enable       = in.tw_enable;
 
     model.step(in, pop, popped);
+    lost_step(in, crossing_now, phase_now);
 
     if (pop) begin
       `TM_CHECK(desc_valid && desc == popped.desc && desc_coalesced == popped.coalesced, $sformatf(
@@ -269,6 +339,14 @@ module tb_trigger_manager;
                 popped.coalesced
                 ));
       check_expanded(popped.desc);
+      if (lost_expected.size() > 0) begin
+        bit flag = lost_expected.pop_front();
+        `TM_CHECK(desc.lost == flag, $sformatf(
+                                         "lost flag %0b of L1ID %0d, expected %0b by crossing",
+                                         desc.lost, desc.l1id, flag))
+      end else begin
+        `TM_CHECK(0, "descriptor without a flag expected by crossing")
+      end
       if (!popped.desc.empty) begin
         longint due = cycle + $urandom_range(release_max, release_min);
         if (releases.size() > 0 && releases[$].due > due) due = releases[$].due;
@@ -284,6 +362,7 @@ module tb_trigger_manager;
     desc_ready    = 1'b0;
     release_valid = 1'b0;
     recover       = 1'b0;
+    lost          = 1'b0;
   endtask
 
   // A reset clears the model, the pending releases and the builder side.
@@ -297,6 +376,13 @@ module tb_trigger_manager;
     ecr_groups = 0;
     restarts_seen = 0;
     ecr_last = 1'b0;
+    lost_driven.delete();
+    flag_floor   = -1;
+    floor_by_set = 1'b0;
+    latency_seen = -1;
+    set_pending  = 1'b0;
+    lost_expected.delete();
+    same_write_crossing = -1;
   endtask
 
   always @(negedge clk) begin
@@ -397,9 +483,15 @@ module tb_trigger_manager;
     release_min = 8;
     release_max = 64;
     recover_permille = 0;
+    lost_percent = 25;
+    tw_mode = 2;
     frame_offset = $urandom_range(3);
     apply_reset(4);
     model.clear_coverage();
+    before_reset_events = 0;
+    set_edge_flagged = 0;
+    set_edge_own = 0;
+    same_write_events = 0;
   endtask
 
   task automatic finish(string name);
@@ -412,6 +504,9 @@ module tb_trigger_manager;
                name, model.flushes, model.held_issues, model.released_held,
                model.taken_after_window);
     end
+    $display("  %s: %0d flagged, %0d clear, %0d by bit n+1, %0d runs raised, %0d ring sets", name,
+             model.lost_events, model.clear_events, model.lost_by_next, model.runs_raised,
+             model.ring_sets);
   endtask
 
   task automatic require(bit condition, string what);
@@ -588,7 +683,8 @@ module tb_trigger_manager;
           8: `TM_UPSET(dut.u_tag_pool.u_free_reg, copy, index)
           9: `TM_UPSET(dut.u_tag_pool.u_candidate_reg, copy, index)
           10: `TM_UPSET(dut.u_recovery_reg, copy, index)
-          default: `TM_UPSET(dut.u_event_fifo.u_pointer_reg, copy, index)
+          11: `TM_UPSET(dut.u_event_fifo.u_pointer_reg, copy, index)
+          default: `TM_UPSET(dut.u_loss_reg, copy, index)
         endcase
         seu_expected = 1'b1;
         upset_target = target;
@@ -657,6 +753,72 @@ module tb_trigger_manager;
     drain();
   endtask
 
+  // Triggers on every crossing name every crossing in turn, so each latency
+  // change is followed by the events of crossings w-4 and w-3.
+  task automatic scenario_lost(int latency_value);
+    int other = (latency_value == MIN_LATENCY) ? MIN_LATENCY + 40 : latency_value - 40;
+    start($sformatf("lost-hit flag at latency %0d", latency_value), latency_value);
+    release_min  = 1;
+    release_max  = NUM_TAGS;
+    lost_percent = 30;
+    repeat (2 * STAMPS / 4 + 40) send(FRAME_TRIGGER, 4'hF);
+    wait_frames_sent();
+    require(model.crossing > 2 * STAMPS, "stamp wrapped twice");
+    require(before_reset_events > 0, "events of crossings before reset");
+
+    // association off, then on
+    tw_mode = 0;
+    repeat (100) send(FRAME_TRIGGER, 4'hF);
+    wait_frames_sent();
+    tw_mode = 1;
+    repeat (100) send(FRAME_TRIGGER, 4'hF);
+    wait_frames_sent();
+    require(model.next_ignored > 0, "bit n+1 ignored with association off");
+    require(model.lost_by_next > 0, "flag from bit n+1 with association on");
+    require(model.lost_events > 0 && model.clear_events > 0, "events with and without the flag");
+
+    // latency changes with no loss, so only the set flags an event
+    tw_mode = 2;
+    lost_percent = 0;
+    repeat (8) send(FRAME_TRIGGER, 4'hF);
+    for (int change = 0; change < 3; change++) begin
+      int sets_before = model.ring_sets;
+      int edge_before = set_edge_flagged;
+      int own_before = set_edge_own;
+      repeat ((MAX_LATENCY + 40) / 4) send(FRAME_TRIGGER, 4'hF);
+      wait_clocks($urandom_range(40, 8));
+      latency = LATENCY_W'((change % 2 == 0) ? other : latency_value);
+      wait_frames_sent();
+      require(model.ring_sets == sets_before + 1, "ring set by a latency change");
+      require(set_edge_flagged > edge_before, "event of crossing w-4 flagged by the set");
+      require(set_edge_own > own_before, "event of crossing w-3 with its own bit");
+    end
+
+    // a write of the value already held
+    begin
+      int sets_before = model.ring_sets;
+      repeat ((MAX_LATENCY + 40) / 4) send(FRAME_TRIGGER, 4'hF);
+      wait_crossings(20);
+      same_write_crossing = model.crossing;
+      latency = latency;
+      wait_frames_sent();
+      require(model.ring_sets == sets_before, "no set by a write of the same value");
+      require(same_write_events > 0, "events of the crossings before the write");
+    end
+
+    // A run opened without loss picks up the flags written after its first
+    // issue, once they reach the slot a latency later.
+    ready_percent = 0;
+    repeat (EVENT_FIFO_DEPTH / 4 + 4) send(FRAME_TRIGGER, 4'hF);
+    wait_frames_sent();
+    require(model.runs_opened > 0, "run opened with the FIFO nearly full");
+    lost_percent = 50;
+    repeat ((MAX_LATENCY + 100) / 4) send(FRAME_TRIGGER, 4'hF);
+    wait_frames_sent();
+    require(model.runs_raised > 0, "run flag raised by a later event");
+    drain();
+  endtask
+
   // MAIN
   initial begin
     bit all;
@@ -703,6 +865,12 @@ module tb_trigger_manager;
     if (all || $test$plusargs("run_recovery")) begin
       scenario_recovery();
       finish("recovery");
+    end
+    if (all || $test$plusargs("run_lost")) begin
+      scenario_lost(MIN_LATENCY);
+      finish("lost at the smallest latency");
+      scenario_lost(MAX_LATENCY);
+      finish("lost at the largest latency");
     end
     if (all || $test$plusargs("run_random")) begin
       scenario_random();

@@ -10,6 +10,7 @@ package tm_model_pkg;
   localparam int STAMPS = 1 << STAMP_W;
   localparam int FLUSH_PHASE = 5;  // launch phase of the recovery flush
   localparam int FLUSH_DEPTH = BCAST_LATENCY;  // signed, since_flush is -1 when idle
+  localparam int LOSS_CROSSINGS = LOSS_DELAY;  // signed, crossing is -1 before the first edge
 
   typedef struct {
     event_desc_t desc;
@@ -27,7 +28,16 @@ package tm_model_pkg;
     bit                  release_valid;
     int                  release_tag;
     bit                  recover;        // the builder starts a recovery, this clock is R
+    bit                  lost;           // matrix loss bit
+    bit                  tw_enable;
   } tm_inputs_t;
+
+  typedef enum int {
+    ISSUE_NONE,
+    ISSUE_PUSH,
+    ISSUE_EXTEND,
+    ISSUE_DROP
+  } issue_e;
 
   function automatic int wrap_stamp(longint value);
     longint remainder = value % STAMPS;
@@ -68,6 +78,18 @@ package tm_model_pkg;
     bit flush_pending;
     int since_flush;  // clocks since L, kept one crossing past A, else -1
 
+    // LOSS RING
+    // Reset sets every bit and the first write, of bit 0, ends crossing 3. A
+    // latency change seen in one clock sets every bit on the edge that ends
+    // the next, before the write of that edge.
+    bit ring[STAMPS];
+    int seen_latency;  // -1 until the first clock after reset
+    bit set_pending;
+
+    // ISSUE OF THE LATEST EDGE
+    issue_e issued;
+    longint issued_crossing;
+
     // PULSES AFTER THE LATEST EDGE
     bit trig_valid;
     int trig_stamp;
@@ -95,6 +117,12 @@ package tm_model_pkg;
     int held_issues;  // crossings issued in a window with a tag free
     int released_held;  // tags returned in a window
     int taken_after_window;  // tags granted in the first slot after A
+    int lost_events;  // entries pushed with the flag
+    int clear_events;  // entries pushed without it
+    int lost_by_next;  // flag from bit n + 1 alone
+    int next_ignored;  // bit n + 1 set, bit n clear, association off
+    int runs_raised;  // run flag raised by a later event of the run
+    int ring_sets;
 
     function new(int num_tags, int max_latency);
       this.num_tags = num_tags;
@@ -124,6 +152,10 @@ package tm_model_pkg;
       since_flush = -1;
       flush = 0;
       flush_ahead = 0;
+      foreach (ring[stamp]) ring[stamp] = 1;
+      seen_latency = -1;
+      set_pending = 0;
+      issued = ISSUE_NONE;
     endfunction
 
     // R is never inside a window, so a clock is held when it is R or lies
@@ -154,6 +186,12 @@ package tm_model_pkg;
       held_issues = 0;
       released_held = 0;
       taken_after_window = 0;
+      lost_events = 0;
+      clear_events = 0;
+      lost_by_next = 0;
+      next_ignored = 0;
+      runs_raised = 0;
+      ring_sets = 0;
     endfunction
 
     function int free_tags();
@@ -181,6 +219,7 @@ package tm_model_pkg;
 
       trig_valid  = 0;
       empty_event = 0;
+      issued      = ISSUE_NONE;
 
       // issue slot
       if (phase == ISSUE_PHASE) begin
@@ -204,6 +243,9 @@ package tm_model_pkg;
             int back = frame_latency + PULSE_CROSSINGS - k;  // pulse crossing to triggered one
             longint n = frame_crossing - back;
             bit [BCID_W-1:0] header_bcid = frame_bcid - BCID_W'(back);
+            bit own = ring[wrap_stamp(n)];
+            bit next = ring[wrap_stamp(n+1)];
+            bit lost = own || (in.tw_enable && next);
             tm_entry_t entry;
             entry.desc = '0;
             entry.desc.l1id = l1id;
@@ -211,7 +253,13 @@ package tm_model_pkg;
             entry.desc.trigger_tag = frame_trigger_tag;
             entry.desc.position = POS_W'(k);
             entry.desc.run_count = 1;
+            entry.desc.lost = lost;
             entry.coalesced = 0;
+            issued_crossing = n;
+            if (!own && next) begin
+              if (in.tw_enable) lost_by_next++;
+              else next_ignored++;
+            end
             if (!nearly_full) begin
               int tag = hold ? -1 : lowest_free();
               if (hold && lowest_free() >= 0) held_issues++;
@@ -231,6 +279,9 @@ package tm_model_pkg;
                 empty_events++;
               end
               queue.push_back(entry);
+              issued = ISSUE_PUSH;
+              if (lost) lost_events++;
+              else clear_events++;
               l1id++;
             end else begin
               empty_event = 1;
@@ -238,17 +289,24 @@ package tm_model_pkg;
               if (run_open && run_count != RUN_MAX) begin
                 run_count++;
                 queue[$].desc.run_count = L1ID_W'(run_count);
+                if (lost && !queue[$].desc.lost) runs_raised++;
+                queue[$].desc.lost = queue[$].desc.lost || lost;
+                issued = ISSUE_EXTEND;
                 runs_extended++;
                 l1id++;
               end else if (!full) begin
                 entry.desc.empty = 1;
                 entry.coalesced  = 1;
                 queue.push_back(entry);
+                issued = ISSUE_PUSH;
+                if (lost) lost_events++;
+                else clear_events++;
                 run_open  = 1;
                 run_count = 1;
                 runs_opened++;
                 l1id++;
               end else begin
+                issued = ISSUE_DROP;
                 dropped++;
               end
               if (run_count > max_run) max_run = run_count;
@@ -288,6 +346,17 @@ package tm_model_pkg;
         frame_bcid = bcid;
         frame_pattern = in.pattern;
         frame_trigger_tag = in.trigger_tag;
+      end
+
+      // loss ring
+      if (set_pending) begin
+        foreach (ring[stamp]) ring[stamp] = 1;
+        ring_sets++;
+      end
+      set_pending  = (seen_latency >= 0 && in.latency != seen_latency);
+      seen_latency = in.latency;
+      if (phase == PHASES - 1 && crossing >= LOSS_CROSSINGS) begin
+        ring[wrap_stamp(crossing-LOSS_CROSSINGS)] = in.lost;
       end
 
       // crossing boundary
