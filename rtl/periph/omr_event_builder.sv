@@ -148,6 +148,7 @@ module omr_event_builder
   logic [    BCID_W-1:0] bcid_q;
   logic [TRIG_TAG_W-1:0] trigger_tag_q;
   logic [     POS_W-1:0] position_q;
+  logic                  lost_q;
   logic                  take_desc;
   logic                  desc_run;
   logic [    L1ID_W-1:0] desc_remaining;  // events of a run after its first
@@ -165,10 +166,12 @@ module omr_event_builder
       bcid_q        <= '0;
       trigger_tag_q <= '0;
       position_q    <= '0;
+      lost_q        <= 1'b0;
     end else if (take_desc) begin
       bcid_q        <= desc_i.bcid;
       trigger_tag_q <= desc_i.trigger_tag;
       position_q    <= desc_i.position;
+      lost_q        <= desc_i.lost;
     end
   end
 
@@ -292,6 +295,7 @@ module omr_event_builder
           push_beat.header.position    = desc_i.position;
           push_beat.header.empty       = desc_i.empty;
           push_beat.header.coalesced   = desc_run;
+          push_beat.header.lost        = desc_i.lost;
           control_d.state              = (desc_i.empty || flushing) ? S_TRAILER : S_RECORDS;
           control_d.has_tag            = !desc_i.empty;
           control_d.coalesced          = desc_run;
@@ -314,6 +318,7 @@ module omr_event_builder
           push_beat.header.position    = position_q;
           push_beat.header.empty       = 1'b1;
           push_beat.header.coalesced   = control_q.coalesced;
+          push_beat.header.lost        = lost_q;
           control_d.state              = S_TRAILER;
         end
       end

@@ -136,7 +136,8 @@ module omr_record_coder
         beat_i.header.position,
         beat_i.header.empty,
         beat_i.header.coalesced,
-        12'h000
+        beat_i.header.lost,
+        11'h000
       };
     end else begin
       control_payload = {

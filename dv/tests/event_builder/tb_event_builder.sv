@@ -232,6 +232,7 @@ module tb_event_builder
     desc_item.trigger_tag = TRIG_TAG_W'($urandom);
     desc_item.position = POS_W'($urandom);
     desc_item.empty = empty;
+    desc_item.lost = ($urandom_range(99) < 30);
     desc_item.run_count = L1ID_W'(run_count);
     next_l1id += (run_count == 0) ? L1ID_W'(1) : L1ID_W'(run_count);
     return desc_item;

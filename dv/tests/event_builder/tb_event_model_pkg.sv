@@ -194,7 +194,8 @@ package tb_event_model_pkg;
               trigger_tag: desc.trigger_tag,
               position: desc.position,
               empty: 1'b1,
-              coalesced: run
+              coalesced: run,
+              lost: desc.lost
           };
           event_item.trailer = '0;
           expected.push_back(event_item);
@@ -209,7 +210,8 @@ package tb_event_model_pkg;
           trigger_tag: desc.trigger_tag,
           position: desc.position,
           empty: 1'b0,
-          coalesced: 1'b0
+          coalesced: 1'b0,
+          lost: desc.lost
       };
       event_item.trailer = '0;
       event_item.has_tag = 1'b1;

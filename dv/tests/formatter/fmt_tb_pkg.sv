@@ -63,6 +63,7 @@ package fmt_tb_pkg;
     event_item.header.position = 2'($urandom);
     event_item.header.empty = ($urandom_range(0, 99) < 8);
     event_item.header.coalesced = event_item.header.empty && $urandom_range(0, 1);
+    event_item.header.lost = ($urandom_range(0, 99) < 20);
     count = 0;
     if (!event_item.header.empty && $urandom_range(0, 99) >= 10) begin
       count = ($urandom_range(0, 99) < 10) ? $urandom_range(1, max_records) : $urandom_range(1, 12);
@@ -233,7 +234,8 @@ package fmt_tb_pkg;
       check(payload[15:14] == current.header.position, "header position");
       check(payload[13] == current.header.empty, "header empty flag");
       check(payload[12] == current.header.coalesced, "header coalesced flag");
-      check(payload[11:0] == 0, "header unused bits");
+      check(payload[11] == current.header.lost, "header lost flag");
+      check(payload[10:0] == 0, "header unused bits");
     endfunction
 
     function void put_trailer(logic [63:0] payload);
