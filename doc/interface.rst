@@ -475,11 +475,13 @@ of crossing ``x`` it writes bit ``(x - 3) mod 512`` with ``lost_o``.
 
 - Reset sets every bit, and the ring is written from the end of crossing 3 on,
   starting with bit 0. Every event of a crossing before the reset is flagged.
-- A write that changes the latency register sets every bit on the clock after
-  the trigger manager sees the new value, in crossing ``w``. The writes of
-  crossings ``w-3`` to ``w-1`` still follow and carry their own loss bits, so
-  every event of a crossing up to ``w-4`` is flagged. A write of the value
-  already held changes nothing.
+- A write that changes the latency register sets every bit. The set falls on
+  the edge that ends the clock after the first clock in which the trigger
+  manager sees the new value, and ``w`` is the crossing of that clock. The
+  writes of crossings ``w-3`` to ``w-1`` still follow and carry their own loss
+  bits, and a write of bit ``w-3`` on the same edge as the set keeps its loss
+  bit. Every event of a crossing up to ``w-4`` is therefore flagged. A write of
+  the value already held changes nothing.
 - When triggered crossing ``n`` is issued, in crossing ``n + L + 3``, its
   descriptor takes ``lost`` = bit ``n``, or bit ``n+1`` while ``tw_enable`` is
   set at the issue slot. Bit ``n+1`` is written in crossing ``n + 4``, before
