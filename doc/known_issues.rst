@@ -31,7 +31,7 @@ release of a triggered entry, which leaves most edges of ``top_dr1`` open.
 - Test ``top_params_low``: 8 of 8 empty flags open in the trigger storm,
   against a limit of 4 for 91 events.
 - Test ``top_ecr_tags``: 29 of 29 empty flags open, against a limit of 6 for
-  124 events.
+  124 events, and 13 lost flags open against a limit of 6.
 - Test ``top_dr8``: 238 of 238 empty flags open, 213 of them coalesced while
   the event-order FIFO may or may not have been nearly full, against a limit
   of 22 for 452 events.
@@ -39,12 +39,14 @@ release of a triggered entry, which leaves most edges of ``top_dr1`` open.
   checked (11 certain), and 14 open empty flags against none. With a trigger
   in every crossing the output backlog reached 263 crossings, so triggered
   entries stay between their bounds for hundreds of crossings, and the tag
-  pool ran dry although the test declares no tag pressure.
+  pool ran dry although the test declares no tag pressure. The same open
+  edges leave 99 lost flags open against a limit of 14 for 280 events.
 - Test ``top_expiry``: 54 possible losses against a limit of 8 for 874 hits
   checked, and no certain loss. The fillers meet entries inside the model's
   expiry window, which runs from 2 crossings before to 8 after the expiry
   crossing of the specification, so no edge that finds the buffer full is
-  judged.
+  judged. For the same reason 62 lost flags are open against a limit of 21
+  for 425 events.
 
 Features not yet built
 ----------------------

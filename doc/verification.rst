@@ -50,10 +50,12 @@ model leaves as a possible loss, unless the hit may have moved by association,
 the latency or the configuration changed around it, or its entry may have
 expired before the trigger.
 
-The specification does not say in which crossing ``w`` a latency write decided
-in crossing ``d`` sets the ring. The write reaches the trigger manager no
-earlier than phase 2 of ``d+1`` and takes effect within four crossings, so the
-model takes ``w`` between ``d+1`` and ``d+5``. An event issued up to ``d+1``
+The specification places the set of the ring after a latency write relative
+to the first clock in which the trigger manager sees the new value, but not
+that clock relative to the decision crossing ``d``. The write reaches the
+trigger manager no earlier than phase 2 of ``d+1`` and takes effect within four
+crossings, so the model takes the crossing ``w`` of the set between ``d+1``
+and ``d+5``. An event issued up to ``d+1``
 reads the ring before the set and one issued from ``d+5`` on reads it after. A
 crossing up to ``d-3`` is therefore certainly flagged and one from ``d+2`` on is
 judged on its own losses. The crossings in between and the issue slots of
@@ -136,6 +138,83 @@ lowers and repeats latency writes under traffic. ``top_buffer_fill`` fills
 region buffers in rounds under random traffic, with ``FRONTEND`` changed
 between rounds while no hits are pending, and fails unless 90 % of its flags
 are judged.
+
+We ran the three tests and seven earlier ones on seed 1 against the RTL with
+the flag. No flag disagreed with its prediction. In every event without the
+flag, the hits left as possible losses were all present.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Required
+     - Forbidden
+     - Open by possible losses (limit)
+     - Open by configuration
+     - Result
+   * - ``top_lf1``
+     - 3
+     - 7
+     - 0 (0)
+     - 0
+     - passes
+   * - ``top_lf2``
+     - 133
+     - 553
+     - 0 (0)
+     - 4
+     - passes
+   * - ``top_buffer_fill``
+     - 90
+     - 290
+     - 9 (19)
+     - 0
+     - passes
+   * - ``top_main``
+     - 0
+     - 50
+     - 0 (0)
+     - 0
+     - passes
+   * - ``top_reset``
+     - 8
+     - 167
+     - 2 (8)
+     - 1
+     - passes
+   * - ``top_latency500``
+     - 4
+     - 68
+     - 0 (3)
+     - 0
+     - passes
+   * - ``top_dr8``
+     - 0
+     - 452
+     - 0 (0)
+     - 0
+     - fails on its empty flags
+   * - ``top_ecr_tags``
+     - 0
+     - 111
+     - 13 (6)
+     - 0
+     - fails
+   * - ``top_expiry``
+     - 0
+     - 363
+     - 62 (21)
+     - 0
+     - fails
+   * - ``top_dr1``
+     - 18
+     - 163
+     - 99 (14)
+     - 0
+     - fails
+
+The last three fail for the same release bounds that leave their hits and
+empty flags open, as listed in the known issues.
 
 Hits made optional for other reasons are not limited here: a configuration
 write close to the hit, a trigger that may come after the entry expired, and a
