@@ -563,6 +563,12 @@ threshold never moves. Nothing moves when either entry is triggered. B tracks A
 by index, and the link is cut when A is released, so a later entry that
 reuses A's place never receives a hit from B.
 
+The region applies the rule on every clock while A and B wait, with the
+``tw_enable`` and ``tw_threshold`` of that clock. A write of either field
+therefore acts on every pair still waiting: a hit of B that did not move under
+the old setting moves when it is small and A holds a large hit under the new
+one.
+
 Only hits from B's own leading edges move. A hit that moved into B stays in B,
 so no hit moves by more than one crossing. A hit truncated at the limit holds
 code 15 and is large whenever ``tw_threshold`` is below 15.
