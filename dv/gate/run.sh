@@ -120,7 +120,8 @@ case $name in
         failed="$failed $unit netlist"
         continue
       fi
-      if ! iverilog -g2012 -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" "$root/dv/gate/$bench.sv" \
+      if ! iverilog -g2012 -I "$root/dv/gate" -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" \
+        "$root/dv/gate/$bench.sv" \
         "$root/dv/gate/fakeregfile_128x64.v" $files $cell_models "$cells/empty.v" >"$work/${unit}_build.log" 2>&1; then
         show_tail "$work/${unit}_build.log"
         failed="$failed $unit build"

@@ -5,9 +5,7 @@ module tb_gate_reset_core;
 
   import omr_pkg::*;
 
-  localparam int unsigned RESET_CLOCKS = 16;
-  localparam int unsigned SETTLE_CLOCKS = RESET_STAGES + 2;
-  localparam int unsigned RUN_CLOCKS = 400;
+  localparam string UNIT = "core";
   localparam logic [ROW_W-1:0] CORE_ROW = ROW_W'(5);
 
   logic                                           clk;
@@ -41,28 +39,11 @@ module tb_gate_reset_core;
       .seu_o          (seu)
   );
 
-  // CLOCK
-  initial begin
-    clk = 1'b0;
-    forever #1.5625 clk = ~clk;
-  end
-
   // CHECKS
   // The column word and the configuration readback are data, so they count
-  // only while their valid is high. Each output is reduced with XOR for the
-  // reason given in the periphery bench.
-  int unsigned errors = 0;
-
-  function automatic string unknown_name(input logic parity, input string name);
-    string flagged;
-    flagged = "";
-    if (parity === 1'bx) flagged = {" ", name};
-    return flagged;
-  endfunction
-
-  task automatic check_known(input int unsigned cycle);
-    string unknown_outputs;
-    unknown_outputs = {
+  // only while their valid is high.
+  function automatic string unknown_outputs();
+    return {
       unknown_name(^pixel_analog, "pixel_analog"),
       unknown_name(^hit_or, "hit_or"),
       unknown_name(^up_ready, "up_ready"),
@@ -73,32 +54,13 @@ module tb_gate_reset_core;
       unknown_name(pixcfg_rsp.valid === 1'b1 ? ^pixcfg_rsp.data : 1'b0, "pixcfg_rsp.data"),
       unknown_name(^seu, "seu")
     };
-    if (unknown_outputs != "") begin
-      errors++;
-      if (errors <= 10) begin
-        $display("cycle %0d: unknown%s", cycle, unknown_outputs);
-        $display("  hit_or=%b up_ready=%b down_valid=%b lost=%h pixcfg_rsp=%h seu=%b", hit_or,
-                 up_ready, down_valid, lost, pixcfg_rsp, seu);
-      end
-    end
+  endfunction
+
+  task automatic show_outputs();
+    $display("  hit_or=%b up_ready=%b down_valid=%b lost=%h pixcfg_rsp=%h seu=%b", hit_or, up_ready,
+             down_valid, lost, pixcfg_rsp, seu);
   endtask
 
-  initial begin
-    rst_n = 1'b0;
-    repeat (RESET_CLOCKS) @(posedge clk);
-    #0.5 rst_n = 1'b1;
-    repeat (SETTLE_CLOCKS) @(posedge clk);
-    for (int unsigned cycle = 0; cycle < RUN_CLOCKS; cycle++) begin
-      @(negedge clk);
-      check_known(cycle);
-    end
-    if (errors == 0) begin
-      $display("gate_reset core: 1 passed, 0 failed");
-    end else begin
-      $display("gate_reset core: %0d unknown cycles", errors);
-      $display("gate_reset core: 0 passed, 1 failed");
-    end
-    $finish;
-  end
+  `include "gate_reset_bench.svh"
 
 endmodule
