@@ -81,7 +81,9 @@ if [ -f "$dir/core_library" ]; then
   core_files='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
   grep -E -- "$core_files|^\+incdir|/pkg/|/wrap/" "$build/rtl.f" >"$build/core.f"
   grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
-  core_key=$( (cat $(grep -v '^+' "$build/core.f") "$root"/rtl/include/*.svh
+  # The files are hashed in sorted order, so a test that lists the core
+  # files in another order still shares the library of its depth.
+  core_key=$( (cat $(grep -v '^+' "$build/core.f" | sort) "$root"/rtl/include/*.svh
     echo "$depth $library_flags") | sha1sum | cut -c1-16)
   core_objects=$root/build/objects/omr_core-$core_key
   [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
