@@ -64,8 +64,10 @@ whose test is missing, fails there or does not compile the mutated file gets no
 verdict. For every other row the line is replaced in the copy and the test is
 built against the copy through ``OMR_RTL_ROOT``. A line that has moved since the
 draw is followed to the nearest line that still reads as drawn, with all white
-space ignored, so reformatting does not retire a row. A mutant may take twice
-the wall-clock time of its baseline plus 120 s.
+space ignored, so reformatting does not retire a row. The baseline runs on the
+coverage build of ``make test`` and shares it, so CI builds each test once. A
+mutant may take twice the wall-clock time of its baseline plus 120 s, where the
+baseline counts the whole build even when ``make test`` made it.
 
 .. list-table::
    :header-rows: 1

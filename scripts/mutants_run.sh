@@ -91,7 +91,10 @@ run_one() {
 
 # BASELINE
 # A row runs only if its test exists, compiles the mutated file and passes on
-# the unchanged RTL. The wall-clock limit of a mutant is set from this run.
+# the unchanged RTL. The baseline runs in a folder of its own on the coverage
+# build of make test, which it shares instead of building the test twice. The
+# wall-clock limit of a mutant is set from the build and run of that test, also
+# when another run made the build.
 run_base() {
   local test=$1
   local base=$out/base
@@ -100,11 +103,15 @@ run_base() {
     echo "no test $test" >"$base/$test.status"
     return
   fi
-  local start status
+  local start status seconds built ran shared
   start=$(date +%s)
-  OMR_TEST_BUILD=$base/$test "$root/scripts/run_test.sh" "$test" >"$base/$test.log" 2>&1
+  OMR_COVERAGE=1 OMR_TEST_RUN=$base/$test "$root/scripts/run_test.sh" "$test" >"$base/$test.log" 2>&1
   status=$?
-  local seconds=$(($(date +%s) - start))
+  seconds=$(($(date +%s) - start))
+  built=$(grep -oP '^seconds of the build itself: \K[0-9]+' "$base/$test.log")
+  ran=$(grep -oP '^seconds: build [0-9]+, run \K[0-9]+' "$base/$test.log")
+  shared=$((${built:-0} + ${ran:-0}))
+  [ "$shared" -gt "$seconds" ] && seconds=$shared
   echo $((2 * seconds + 120)) >"$base/$test.limit"
   if [ "$status" -eq 0 ]; then
     echo pass >"$base/$test.status"
@@ -112,7 +119,6 @@ run_base() {
     echo "$test fails on the unchanged RTL" >"$base/$test.status"
   fi
   cat "$base/$test/rtl.f" "$base/$test/files.f" >"$base/$test.files" 2>/dev/null
-  rm -rf "$base/$test/obj"
 }
 
 case "${1:-}" in

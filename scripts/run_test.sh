@@ -3,7 +3,8 @@
 # A test lives in dv/tests/NAME with files.f (its sources, after the RTL of
 # rtl/omr_rtl.f or of the list named in rtl.f) and optional plusargs in args.
 # OMR_RTL_ROOT builds against a copy of rtl/, OMR_TEST_BUILD moves the build.
-# Tests with the same sources, top and flags share one build.
+# Tests with the same sources, top and flags share one build. OMR_TEST_RUN
+# moves only the run folder and keeps the shared build.
 # A file core_library in the test folder builds omr_core once as a Verilator
 # library (buffer depth from -GBUFFER_DEPTH in vflags) and links every core
 # instance to it. Verilator otherwise schedules each core instance on its own,
@@ -55,7 +56,7 @@ if [ -n "${OMR_TEST_BUILD:-}" ]; then
   build=$OMR_TEST_BUILD
   objects=$build/obj
 else
-  build=$root/build/tests/$name
+  build=${OMR_TEST_RUN:-$root/build/tests/$name}
   objects=$root/build/objects/$top-$key
 fi
 mkdir -p "$build" "$objects"
@@ -111,7 +112,8 @@ fi
 (
   flock 9
   if [ "$(cat "$objects/stamp" 2>/dev/null)" != "$stamp" ]; then
-    rm -f "$objects/stamp"
+    rm -f "$objects/stamp" "$objects/seconds"
+    start=$SECONDS
     verilator --binary $common_flags \
       -j "$jobs" --Mdir "$objects" --top-module "$top" \
       -f "$rtl_list" -f "$build/files.f" $vflags $libs >"$build/build.log" 2>&1 || {
@@ -120,8 +122,10 @@ fi
       exit 2
     }
     echo "$stamp" >"$objects/stamp"
+    echo $((SECONDS - start)) >"$objects/seconds"
   fi
 ) 9>"$objects.lock" || exit 2
+[ -f "$objects/seconds" ] && echo "seconds of the build itself: $(cat "$objects/seconds")"
 
 # The cycle watchdog of the testbench ends a hung test. The wall-clock limit
 # only stops a crashed simulator, and a test folder may raise it in wall_limit.
