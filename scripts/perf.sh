@@ -3,8 +3,10 @@
 # PERF_OUT replaces the output folder build/perf. PERF_TOP_SIZES picks the chip sizes run at
 # the design point (8x8 48x2). PERF_TOP_SEGMENTS, PERF_TOP_TRIGGERS and PERF_TOP_FIRST_SEED
 # set the segments, triggers and first seed of every RTL chip run, and the same names ending
-# in _8x8, _48x2 or _raised set them for one run. The raised run is the 8 x 8 chip at 1.5
-# times the design rate.
+# in _8x8, _48x2, _raised or _one_lane set them for one run. The raised run is the 8 x 8 chip
+# at 1.5 times the design rate. The one_lane run is the 24 x 28 chip at that rate with the LINK
+# register set to one lane, which loads its lane about as much as the full chip loads four. It
+# takes 300 triggers unless set, 20 with --quick.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
@@ -15,11 +17,13 @@ model=$root/scripts/loss_model.py
 
 triggers=20000
 top_triggers=20000
+one_lane_triggers=300
 region_crossings=60000
 replica_crossings=1000000
 if [ "${1:-}" = "--quick" ]; then
   triggers=2000
   top_triggers=200
+  one_lane_triggers=20
   region_crossings=6000
   replica_crossings=100000
   shift
@@ -44,6 +48,11 @@ note() {
 setting() {
   local keyed=$1_$2
   echo "${!keyed:-${!1:-$3}}"
+}
+
+# percent PART WHOLE
+percent() {
+  python3 -c "print(f'{100 * $1 / $2:.3g} %')" 2>/dev/null || echo "unknown share"
 }
 
 # A missing field leaves the expression unparsable, which is a miss.
@@ -200,12 +209,14 @@ fi
 
 # RTL CHIP
 # Every run is split into segments with seeds counting up from its first seed. The segments
-# run side by side with equal shares of the triggers and are merged into one figure set.
+# run side by side with equal shares of the triggers and are merged into one figure set. A run
+# with fewer triggers than its minimum is a miss.
 top_runs=()
 for size in $top_sizes; do
-  top_runs+=("design_$size $size $size 1000")
+  top_runs+=("design_$size $size $size 1000 4 20000")
 done
-top_runs+=("raised_8x8 raised 8x8 1500")
+top_runs+=("raised_8x8 raised 8x8 1500 4 20000")
+top_runs+=("one_lane_24x28 one_lane 24x28 1500 1 $one_lane_triggers")
 
 # share COUNT SEGMENTS INDEX, with INDEX from 1
 share() {
@@ -214,7 +225,7 @@ share() {
 
 top_ready=1
 if [[ $sections == *" top "* ]]; then
-  for size in $(printf '%s\n' $top_sizes 8x8 | sort -u); do
+  for size in $(printf '%s\n' $top_sizes 8x8 24x28 | sort -u); do
     build top "_$size" tb_perf_top omr_core -GCORE_ROWS="${size%x*}" -GCORE_COLS="${size#*x}" ||
       top_ready=0
   done
@@ -222,24 +233,29 @@ fi
 if [[ $sections == *" top "* ]] && [ "$top_ready" = 1 ]; then
   declare -A plans
   for entry in "${top_runs[@]}"; do
-    read -r label key size rate <<<"$entry"
+    read -r label key size rate lanes minimum <<<"$entry"
     rm -f "$out/top/$label".log "$out/top/$label".seg*.log
     count=$(setting PERF_TOP_SEGMENTS "$key" 1)
-    wanted=$(setting PERF_TOP_TRIGGERS "$key" "$top_triggers")
+    wanted=$top_triggers
+    [ "$key" = one_lane ] && wanted=$one_lane_triggers
+    wanted=$(setting PERF_TOP_TRIGGERS "$key" "$wanted")
     first=$(setting PERF_TOP_FIRST_SEED "$key" 1)
     plans[$label]="$count $wanted $first"
     [[ "$count $wanted $first" =~ ^[1-9][0-9]*\ [1-9][0-9]*\ [1-9][0-9]*$ ]] || continue
+    lane_mode=()
+    [ "$lanes" != 4 ] && lane_mode=(+lanes="$lanes")
     for ((index = 1; index <= count; index++)); do
       run top "_$size" $((first + index - 1)) "$out/top/$label.seg$((first + index - 1)).log" \
-        +triggers="$(share "$wanted" "$count" "$index")" +rate_milli="$rate" &
+        +triggers="$(share "$wanted" "$count" "$index")" +rate_milli="$rate" "${lane_mode[@]}" &
     done
   done
   wait
   for entry in "${top_runs[@]}"; do
-    read -r label key size rate <<<"$entry"
+    read -r label key size rate lanes minimum <<<"$entry"
     log=$out/top/$label.log
     what="RTL chip, $size cores"
     [ "$key" = raised ] && what="RTL chip at 1.5 x design rate, $size cores"
+    [ "$key" = one_lane ] && what="RTL chip at 1.5 x design rate on one lane, $size cores"
     read -r count wanted first <<<"${plans[$label]}"
     if ! [[ "$count $wanted $first" =~ ^[1-9][0-9]*\ [1-9][0-9]*\ [1-9][0-9]*$ ]]; then
       report "$what: segments $count, triggers $wanted and first seed $first: MISS"
@@ -258,10 +274,10 @@ if [[ $sections == *" top "* ]] && [ "$top_ready" = 1 ]; then
     sent=$(field "$log" top triggers)
     hits=$(field "$log" hits hits)
     runs="$sent triggers in $count segments (seeds $(field "$log" segments seeds))"
-    if [ "$key" != raised ]; then
+    if [[ $label == design_* ]]; then
       value=$(field "$log" inefficiency inefficiency)
       report "inefficiency on the $what: $value, $(field "$log" hits lost) of $hits hits over" \
-        "$runs: $(verdict "$value < 0.001 and $sent >= 20000")"
+        "$runs: $(verdict "$value < 0.001 and $sent >= $minimum")"
       continue
     fi
 
@@ -276,14 +292,34 @@ if [[ $sections == *" top "* ]] && [ "$top_ready" = 1 ]; then
       "flagged events, $found read that the buffer rule lost, $mismatches crossings where the" \
       "buffer rule and the chip counted different losses, $unmatched broadcasts without an" \
       "event, $runs: $(verdict "$readout == 0 and $found == 0 and $mismatches == 0 and" \
-      "$unmatched == 0 and $sent >= 20000")"
+      "$unmatched == 0 and $sent >= $minimum")"
     lost=$(field "$log" overflow lost)
     busy=$(field "$log" overflow drain_busy)
     edges=$(field "$log" region_loss edges)
     note "region overflow of the $what (no target of its own): $lost of $hits hits of" \
-      "triggered crossings, $busy of them drain-busy; $edges leading edges lost in all" \
-      "crossings (chip $(field "$log" region_loss chip)), $(field "$log" region_loss drain_busy)" \
-      "drain-busy, $(field "$log" region_loss expired) past their expiry"
+      "triggered crossings ($(percent "$lost" "$hits")), $busy of them drain-busy" \
+      "($(percent "$busy" "$lost")); $edges leading edges lost in all crossings (chip" \
+      "$(field "$log" region_loss chip)), $(field "$log" region_loss drain_busy) drain-busy," \
+      "$(field "$log" region_loss expired) past their expiry"
+
+    # The buffer rule names the events that miss a hit of their crossing, or a partner of the
+    # next one that association would have moved in. Each must carry the lost or truncated flag.
+    events=$(field "$log" top events)
+    flagged=$(field "$log" lost_flag events)
+    unflagged=$(field "$log" lost_flag unflagged_misses)
+    report "lost flag of the $what: $unflagged events miss a hit without the lost or truncated" \
+      "flag, $flagged of $events events flagged lost ($(percent "$flagged" "$events")), of them" \
+      "$(field "$log" lost_flag complete) missing no hit and" \
+      "$(field "$log" lost_flag unexplained) without a lost edge in their crossing or the next," \
+      "$runs:" \
+      "$(verdict "$unflagged == 0 and $sent >= $minimum")"
+    if [ "$lanes" != 4 ]; then
+      latency="$(field "$log" latency_ns p50)/$(field "$log" latency_ns p999)"
+      latency+="/$(field "$log" latency_ns max)"
+      note "link of the $what (no target): payload $(field "$log" payload payload) of" \
+        "$(field "$log" payload of) capacity, latency p50/p999/max $latency ns," \
+        "$(field "$log" flags truncated) truncated, $(field "$log" flags untagged) without a tag"
+    fi
   done
 fi
 

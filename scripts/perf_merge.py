@@ -3,7 +3,7 @@ import math
 import re
 import sys
 
-LANES = 4
+LANES = {"one": 1, "two": 2, "four": 4}
 USAGE = "usage: perf_merge.py OUTPUT SEED:LOG [SEED:LOG ...]"
 
 # Line layouts: "tagged" lines print their tag and then key and value pairs,
@@ -26,6 +26,8 @@ LAYOUTS = {
                             ("readout_lost", "sum"), ("cut", "sum")]),
     "region_loss": ("tagged", [("edges", "sum"), ("chip", "sum"), ("drain_busy", "sum"),
                                ("expired", "sum"), ("mismatches", "sum"), ("unmatched", "sum")]),
+    "lost_flag": ("tagged", [("events", "sum"), ("unflagged_misses", "sum"), ("complete", "sum"),
+                             ("unexplained", "sum")]),
     "column_model": ("tagged", [("delay", "same"), ("tokens", "sum"), ("late", "sum"),
                                 ("latest", "max")]),
     "link": ("tagged", [("rate_milli", "same"), ("triggers", "sum"), ("events", "sum"),
@@ -37,10 +39,11 @@ COLUMN_TOKEN = [("records", "key"), ("tokens", "sum"), ("mean", "weighted"), ("m
                 ("first_mean", "weighted")]
 REQUIRED = {
     "top": ["top", "hits", "inefficiency", "flags", "payload", "latency_ns", "latency_hist",
-            "column_stalls", "overflow", "region_loss", "column_model"],
+            "column_stalls", "overflow", "region_loss", "lost_flag", "column_model"],
     "link": ["link", "records", "payload", "latency_ns", "latency_hist"],
 }
-PAYLOAD = re.compile(r"^perf payload (\S+) of four-lane capacity \((\d+) blocks in (\d+) slots\)$")
+PAYLOAD = re.compile(r"^perf payload (\S+) of (one|two|four)-lane capacity "
+                     r"\((\d+) blocks in (\d+) slots\)$")
 
 
 class MergeError(Exception):
@@ -100,7 +103,7 @@ def read_segment(path):
             match = PAYLOAD.match(line.strip())
             if not match:
                 raise MergeError(f"{where} unparsed")
-            figures[tag] = {"blocks": int(match[2]), "slots": int(match[3])}
+            figures[tag] = {"lanes": match[2], "blocks": int(match[3]), "slots": int(match[4])}
         elif tag == "latency_hist":
             histogram = {}
             for item in tokens[2:]:
@@ -162,10 +165,14 @@ def merge(kind, segments):
             value = 1.0 if hits == 0 else lines_hits["lost"] / hits
             lines.append(f"perf inefficiency {value:.7f}")
         elif tag == "payload":
+            lanes = {figures[tag]["lanes"] for figures in segments}
+            if len(lanes) != 1:
+                raise MergeError(f"perf payload lanes differ between segments: {sorted(lanes)}")
+            lanes = lanes.pop()
             blocks = sum(figures[tag]["blocks"] for figures in segments)
             slots = sum(figures[tag]["slots"] for figures in segments)
-            fraction = 0.0 if slots == 0 else blocks / (LANES * slots)
-            lines.append(f"perf payload {fraction:.4f} of four-lane capacity "
+            fraction = 0.0 if slots == 0 else blocks / (LANES[lanes] * slots)
+            lines.append(f"perf payload {fraction:.4f} of {lanes}-lane capacity "
                          f"({blocks} blocks in {slots} slots)")
         elif tag == "latency_ns":
             histogram = {}

@@ -71,6 +71,7 @@ module tb_perf_top;
     logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tots[int];
     pixel_mask_t overflow[int];  // hits whose entry found the region buffer full
     pixel_mask_t busy[int];  // of those, lost while a triggered entry waited for its read
+    bit edge_refused;  // anywhere in the matrix, in this crossing or the next
   endclass
 
   // Every hit the sensor model puts in a triggered crossing is looked up in
@@ -87,6 +88,9 @@ module tb_perf_top;
     longint overflow_found;  // predicted lost by the buffer rule, but read out
     longint readout_lost;
     longint cut;  // missing from an event flagged as truncated
+    longint unflagged_misses;
+    longint flagged_complete;
+    longint flagged_unexplained;
 
     virtual function void close_event(logic [63:0] payload);
       evt_trailer_t trailer;
@@ -165,6 +169,16 @@ module tb_perf_top;
         if (trailer.truncated && !current.header.empty) cut += others;
         else readout_lost += others;
       end
+
+      // LOST FLAG
+      if (current.header.lost) begin
+        if (item.overflow.size() == 0) flagged_complete++;
+        if (!item.edge_refused) flagged_unexplained++;
+      end else if (item.overflow.size() != 0 && !trailer.truncated) begin
+        unflagged_misses++;
+        check(0, $sformatf("L1ID %04h of crossing %0d loses hits to overflow without its lost flag",
+                           current.header.l1id, item.crossing));
+      end
       events_done++;
     endfunction
   endclass
@@ -172,6 +186,8 @@ module tb_perf_top;
   // RUN SETTINGS
   int unsigned triggers_wanted = 20_000;
   int unsigned rate_milli = 1000;
+  int unsigned lanes_wanted = LANES;
+  int unsigned first_triggered = FIRST_TRIGGERED;
 
   // SENSOR
   pixel_field field;
@@ -219,6 +235,7 @@ module tb_perf_top;
   buffer_entry_t entries[REGIONS][$];
   bit allocated[int][int];  // crossing, region
   bit drain_busy[int][int];  // refused while a triggered entry waited for its read
+  bit edge_refused[int];  // crossings with a refused edge in any region
   longint model_lost[CORE_COLS];  // leading edges refused, summed since reset
   longint chip_lost[CORE_COLS];
   longint model_history[LOSS_LAG+1][CORE_COLS];
@@ -251,6 +268,7 @@ module tb_perf_top;
       end
       model_lost[key/REGIONS_PER_COLUMN] += edges;
       lost_edges += edges;
+      edge_refused[n] = 1'b1;
       if (waiting) begin
         busy_edges += edges;
         drain_busy[n][key] = 1'b1;
@@ -273,6 +291,7 @@ module tb_perf_top;
     int oldest;
     while (allocated.first(oldest) && oldest < n) allocated.delete(oldest);
     while (drain_busy.first(oldest) && oldest < n) drain_busy.delete(oldest);
+    while (edge_refused.first(oldest) && oldest < n) edge_refused.delete(oldest);
   endfunction
 
   // The chip reports a lost edge a few clocks after its crossing, never before.
@@ -289,6 +308,7 @@ module tb_perf_top;
   // Hits move back only into an entry the buffer took, so the follower of a
   // refused entry keeps them.
   function automatic void expect_hits(top_event item, int n);
+    item.edge_refused = edge_refused.exists(n) || edge_refused.exists(n + 1);
     if (!book.crossings.exists(n)) return;
     foreach (book.crossings[n][region]) begin
       region_edges_t earlier = book.get(n - 1, region);
@@ -317,16 +337,36 @@ module tb_perf_top;
   endfunction
 
   // COMMAND SOURCE
+  localparam logic [7:0] DATA_TYPE[8] = '{
+      SYM_DATA_0, SYM_DATA_1, SYM_DATA_2, SYM_DATA_3, SYM_DATA_4, SYM_DATA_5, SYM_DATA_6, SYM_DATA_7
+  };
+  localparam int unsigned BROADCAST_FIELD = 16;
+  // A new lane mode is sent from the second marker on, so in that mode the
+  // first trigger frame ends a little after it.
+  localparam int unsigned MODE_CROSSING = 4 + (66 * MARKER_PERIOD + 65) / 32;
+
   top_event all_events[$];
+  logic [15:0] commands[$];
   int nibble_index = 0;
   logic [15:0] frame_now = '0;
   int unsigned triggers_sent = 0;
   int unsigned last_arrival = 0;
 
+  function automatic logic [15:0] data_frame(logic [7:0] value);
+    return {DATA_TYPE[value[7:5]], DATA_SYMBOL[value[4:0]]};
+  endfunction
+
+  function automatic void write_register(logic [7:0] address, logic [15:0] value);
+    commands.push_back({SYM_WRREG, DATA_SYMBOL[BROADCAST_FIELD]});
+    commands.push_back(data_frame(address));
+    commands.push_back(data_frame(value[15:8]));
+    commands.push_back(data_frame(value[7:0]));
+  endfunction
+
   function automatic logic [15:0] next_frame(int ending);
     logic [ PATTERN_W-1:0] pattern = '0;
     logic [TRIG_TAG_W-1:0] trigger_tag;
-    if (ending - int'(LATENCY) >= int'(FIRST_TRIGGERED) && triggers_sent < triggers_wanted) begin
+    if (ending - int'(LATENCY) >= int'(first_triggered) && triggers_sent < triggers_wanted) begin
       for (int position = 0; position < 4; position++) begin
         if ($urandom_range(TRIGGER_ODDS - 1) == 0 && triggers_sent < triggers_wanted) begin
           pattern[3-position] = 1'b1;
@@ -379,8 +419,9 @@ module tb_perf_top;
       end
       if (crossing >= 0 && phase == 1) begin
         if (nibble_index == 0) begin
-          frame_now = (crossing < int'(SYNC_FRAMES * 4)) ? {SYM_SYNC, SYM_SYNC_DATA} :
-              next_frame(crossing + 3);
+          if (crossing < int'(SYNC_FRAMES * 4)) frame_now = {SYM_SYNC, SYM_SYNC_DATA};
+          else if (commands.size() != 0) frame_now = commands.pop_front();
+          else frame_now = next_frame(crossing + 3);
         end
         cmd_nibble <= frame_now[15-4*nibble_index-:4];
         nibble_index = (nibble_index + 1) % 4;
@@ -521,7 +562,7 @@ module tb_perf_top;
 
   // WATCHDOG
   always @(posedge clk) begin
-    if (cycle > longint'(FIRST_TRIGGERED + LATENCY + triggers_wanted * TRIGGER_ODDS * 2 + 20_000) *
+    if (cycle > longint'(first_triggered + LATENCY + triggers_wanted * TRIGGER_ODDS * 2 + 20_000) *
         PHASES)
       $fatal(1, "watchdog expired");
   end
@@ -535,6 +576,9 @@ module tb_perf_top;
     longint capacity = 0;
     int first_slot;
     int last_slot = 0;
+    int slots = 0;
+    int other_slots = 0;  // with a lane count other than the one written
+    string lane_word;
     real fraction;
     real inefficiency;
     longint lost;
@@ -542,6 +586,17 @@ module tb_perf_top;
 
     void'($value$plusargs("triggers=%d", triggers_wanted));
     void'($value$plusargs("rate_milli=%d", rate_milli));
+    void'($value$plusargs("lanes=%d", lanes_wanted));
+    case (lanes_wanted)
+      1: lane_word = "one";
+      2: lane_word = "two";
+      4: lane_word = "four";
+      default: $fatal(1, "FAIL +lanes=%0d is not 1, 2 or 4", lanes_wanted);
+    endcase
+    if (lanes_wanted != LANES) begin
+      write_register(REG_LINK, (lanes_wanted == 1) ? LANES_ONE : LANES_TWO);
+      if (first_triggered + LATENCY < MODE_CROSSING) first_triggered = MODE_CROSSING - LATENCY;
+    end
     field = new(PIXEL_ROWS, PIXEL_COLS, real'(rate_milli) / 1000.0);
     book  = new();
     link  = new(MARKER_PERIOD);
@@ -559,6 +614,7 @@ module tb_perf_top;
     link.merge();
     scoreboard = new();
     scoreboard.chip_id = CHIP_ID;
+    scoreboard.lost_counted = 1'b1;
     foreach (all_events[index]) scoreboard.expected.push_back(all_events[index]);
     foreach (link.merged[index]) begin
       block_t block;
@@ -582,7 +638,9 @@ module tb_perf_top;
     // LOAD BETWEEN THE FIRST TRIGGER AND THE LAST TRAILER
     first_slot = (all_events[0].arrival * 32 + 65) / 66;
     for (int slot = first_slot; slot <= last_slot && slot < link.slot_active.size(); slot++) begin
-      capacity += LANES;
+      if (link.slot_active[slot] != lanes_wanted) other_slots++;
+      capacity += link.slot_active[slot];
+      slots++;
       if (!link.slot_marker[slot]) busy += link.slot_active[slot] - link.slot_idle[slot];
     end
     fraction = (capacity == 0) ? 0.0 : real'(busy) / real'(capacity);
@@ -600,8 +658,8 @@ module tb_perf_top;
            scoreboard.coalesced_events, scoreboard.flag_counts[0]);
     $display(" duplicate %0d timeout %0d stale %0d tag_error %0d", scoreboard.flag_counts[1],
              scoreboard.flag_counts[2], scoreboard.flag_counts[3], scoreboard.flag_counts[4]);
-    $display("perf payload %.4f of four-lane capacity (%0d blocks in %0d slots)", fraction, busy,
-             capacity / LANES);
+    $display("perf payload %.4f of %s-lane capacity (%0d blocks in %0d slots)", fraction,
+             lane_word, busy, slots);
     $display("perf latency_ns p50 %.0f p999 %.0f max %.0f", percentile(latency_ns, 0.5),
              percentile(latency_ns, 0.999), percentile(latency_ns, 1.0));
     $display("perf latency_hist%s", histogram(latency_ns));
@@ -612,6 +670,9 @@ module tb_perf_top;
     $write("perf region_loss edges %0d chip %0d drain_busy %0d expired %0d", lost_edges,
            chip_total, busy_edges, expired_edges);
     $display(" mismatches %0d unmatched %0d", loss_mismatches, unmatched_broadcasts);
+    $display("perf lost_flag events %0d unflagged_misses %0d complete %0d unexplained %0d",
+             scoreboard.lost_events, scoreboard.unflagged_misses, scoreboard.flagged_complete,
+             scoreboard.flagged_unexplained);
     if (model_tokens != 0) begin
       $display("perf column_model delay %0d tokens %0d late %0d latest %0d", MODEL_DELAY,
                model_tokens, model_late, model_latest);
@@ -625,6 +686,9 @@ module tb_perf_top;
     end
     link.check(link.errors == 0 && trailers == all_events.size(), $sformatf(
                "%0d trailers for %0d events", trailers, all_events.size()));
+    link.check(other_slots == 0, $sformatf(
+               "%0d of %0d slots after the first trigger not on %0d lanes", other_slots, slots,
+               lanes_wanted));
     scoreboard.report();
     if (scoreboard.hits == 0 || trailers == 0) $display("FAIL nothing checked");
     else if (scoreboard.errors == 0 && link.errors == 0 && link.lanes[0].errors == 0 &&
