@@ -436,57 +436,57 @@ and the record coder and the bit packer in the formatter.
      - Flops
      - Area (um^2)
    * - core (``omr_core``)
-     - 83,159
-     - 7,861
-     - 10,387
+     - 83,866
+     - 7,878
+     - 10,506
    * - column without its cores (column head and spine)
-     - 8,618
-     - 2,352
-     - 1,473
+     - 8,652
+     - 2,356
+     - 1,478
    * - broadcast spine
      - 36,866
      - 9,161
      - 6,093
    * - hit-OR chain
-     - 130
-     - 28
-     - 20
+     - 162
+     - 35
+     - 25
    * - periphery
-     - 435,837
-     - 74,141
-     - 62,112
+     - 438,173
+     - 74,757
+     - 62,626
    * - 56 end-of-column FIFOs
-     - 304,539
+     - 302,320
      - 49,168
-     - 41,849
+     - 41,735
    * - merge tree
      - 71,660
      - 13,980
      - 10,473
    * - trigger and tag manager
-     - 25,161
-     - 4,675
-     - 3,546
+     - 29,911
+     - 5,286
+     - 4,202
    * - register file
-     - 9,857
+     - 10,035
      - 2,150
-     - 1,504
+     - 1,517
    * - lanes
-     - 7,849
+     - 7,869
      - 1,326
-     - 1,131
+     - 1,132
    * - formatter
-     - 6,235
-     - 876
-     - 832
+     - 6,217
+     - 878
+     - 827
    * - loss sum
-     - 3,931
+     - 3,572
      - 780
-     - 719
+     - 679
    * - event builder
-     - 3,089
-     - 615
-     - 475
+     - 3,062
+     - 618
+     - 477
    * - command decoder
      - 1,504
      - 211
@@ -512,16 +512,20 @@ and the record coder and the bit packer in the formatter.
      - 22
      - 12
 
-The core takes 10,387 um^2 of cells against its 400 x 400 um footprint
-(160,000 um^2), which is 6.5 %. The full-chip digital area is 28.07 mm^2:
-27.92 mm^2 for the 2,688 cores, 0.062 mm^2 for the periphery and 0.089 mm^2
+The core takes 10,506 um^2 of cells against its 400 x 400 um footprint
+(160,000 um^2), which is 6.6 %. The full-chip digital area is 28.39 mm^2:
+28.24 mm^2 for the 2,688 cores, 0.063 mm^2 for the periphery and 0.089 mm^2
 for the matrix level (56 columns without cores, the spine and the hit-OR
 chain).
 
-The core, the column and the spine were synthesized again after their
-broadcast registers were triplicated. The periphery and hit-OR figures are
-from the run before, on the same RTL of those units. The spine grew from 539
-to 9,161 flops. Before, synthesis merged the pad registers of columns at the
+The core, the column, the hit-OR chain and the periphery were synthesized
+again after the lost-hit flag was added. The spine figures are from an
+earlier run on the same RTL of the spine, which the flag does not touch. The
+flag costs the core 17 flops and about 700 cells (the held loss bit of every
+region and one more bit of the hit-OR register), and the trigger and tag
+manager 611 flops, most of them the 512-bit loss ring with its read
+register. The spine grew from 539 to 9,161 flops when its broadcast registers
+were triplicated. Before, synthesis merged the pad registers of columns at the
 same distance, which carry the same timing fields, and the kept copies of the
 triplicated registers now stop that. A register per column foot is what the
 layout needs anyway, because one register could not drive twelve column feet
@@ -538,8 +542,8 @@ Timing
      - Setup, BC
      - Hold, BC
    * - core
-     - 335
-     - 436
+     - 324
+     - 430
      - 1
    * - column without its cores
      - 1,658
@@ -554,53 +558,53 @@ Timing
      - 1,691
      - 17
    * - periphery
-     - 1,270
-     - 1,536
+     - 1,235
+     - 1,519
      - -19
    * - 56 end-of-column FIFOs
-     - 1,416
+     - 1,413
      - 1,602
      - 25
    * - merge tree
-     - 2,180
+     - 2,179
      - 2,620
      - 11
    * - trigger and tag manager
-     - 2,017
-     - 2,554
+     - 1,564
+     - 1,672
      - 27
    * - register file
      - 1,587
      - 1,684
      - 1
    * - lanes
-     - 2,292
-     - 2,678
+     - 2,309
+     - 2,681
      - 16
    * - formatter
-     - 2,182
-     - 2,625
+     - 2,274
+     - 2,667
      - 17
    * - loss sum
-     - 1,270
-     - 1,536
+     - 1,235
+     - 1,519
      - 11
    * - event builder
-     - 2,031
-     - 2,552
-     - 17
+     - 1,923
+     - 2,502
+     - 19
    * - command decoder
      - 1,714
      - 1,747
      - 14
    * - block FIFO
-     - 2,464
+     - 2,450
      - 2,744
      - -19
    * - ADC sequencer
-     - 1,477
-     - 1,635
-     - 21
+     - 1,468
+     - 1,629
+     - 22
    * - calibration sequencer
      - 2,619
      - 2,832
@@ -613,8 +617,10 @@ Timing
 A unit's slack is that of the worst path ending in it. No path fails setup at
 WC, so no RTL was changed for timing. The worst paths of the core, the
 periphery and the loss sum start at input ports and are set by the two port
-delays. Between registers the worst slack at WC is 1,756 ps in the core and
-2,017 ps in the periphery (in the trigger and tag manager).
+delays. Between registers the worst slack at WC is 1,834 ps in the core and
+1,923 ps in the periphery. The read of the loss ring in the trigger and tag
+manager, a 512-to-1 selection registered one clock ahead of the issue slot,
+leaves that unit 1,564 ps at WC.
 
 The one hold failure is at the write data of the block FIFO macros. The
 formatter's output register drives them directly, and the macro's Liberty
@@ -626,7 +632,7 @@ Triplication
 ~~~~~~~~~~~~
 
 Every triplicated register kept its three copies through synthesis. The
-netlists hold 1,237 groups in the periphery, 79 in the spine, 45 in the
+netlists hold 1,238 groups in the periphery, 79 in the spine, 45 in the
 column and five in the core.
 
 Gate level
