@@ -33,6 +33,10 @@ The design is SystemVerilog for a 320 MHz readout clock on ASAP7, with the
 - Core readout in region order behind a per-tag end token, a skid-buffered
   column bus per core, end-of-column FIFOs and a two-records-per-clock merge
   tree.
+- A lost-hit flag in the event header on every event that may miss a hit
+  because a leading edge found its region buffer full, carried from the
+  regions on the hit-OR chain to a ring of 512 crossing bits in the trigger
+  manager.
 - Event builder with an event-size limit, duplicate suppression and a
   watchdog. Formatter with delta-coded addresses, service blocks with a bounded
   share, and four scrambled 64b/66b lanes with alignment markers.
@@ -120,9 +124,10 @@ point hit, and all 32 cover points (goal 90 %, 90 % and all). The 192 x 224
 matrix is reached by a short run of four triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
-(worst slack +335 ps in the core at the slow corner). A core is 83,159 cells,
-6.5 % of its 400 x 400 um footprint, and hold at the fast corner fails by
-19 ps into the block-FIFO macro before clock-tree synthesis.
+(worst slack +324 ps in the core at the slow corner, with the lost-hit flag).
+A core is 83,866 cells, 6.6 % of its 400 x 400 um footprint, and hold at the
+fast corner fails by 19 ps into the block-FIFO macro before clock-tree
+synthesis.
 
 `make pnr` laid out eight of its nine macros in this landing, each with every
 net routed, no DRC violation, no negative setup slack at the slow corner and
