@@ -51,9 +51,13 @@ release of a triggered entry, which leaves most edges of ``top_dr1`` open.
 Features not yet built
 ----------------------
 
-- ``make pnr`` has laid out eight of its nine macros, each meeting the
-  sign-off rule (routed, no DRC violation, no negative setup slack at WC or
-  hold slack at BC). The trigger manager and the core were still running
+- ``make pnr`` has not been run on the RTL with the lost-hit flag, which
+  changes the pixel region, the core, the column, the hit-OR chain, the
+  trigger manager, the event builder and the formatter. Its earlier results
+  below are from the RTL before the flag and no longer count for a release.
+  Before the flag, ``make pnr`` laid out eight of its nine macros, each meeting
+  the sign-off rule (routed, no DRC violation, no negative setup slack at WC
+  or hold slack at BC). The trigger manager and the core were still running
   when this landing closed, so the periphery and the matrix at 8 x 8 cores,
   which place them, were not laid out, and the release rule of ``make pnr``
   is not met. On the shared machine a macro took 35 to 140 minutes, and four
@@ -103,6 +107,19 @@ Features not yet built
 
 Design weaknesses
 -----------------
+
+- A write of ``tw_enable`` or ``tw_threshold`` acts on every pair of entries
+  still waiting (specification, section Time-walk association), so a hit that
+  did not move under the old setting can move under the new one up to the
+  expiry of its entry. The reference model decides a move once, from the
+  setting at the crossing in which both hits are known, and marks hits as
+  uncertain only from 16 crossings before a front-end write. A test that
+  writes these fields while small hits wait beside large ones can therefore
+  fail although the chip follows the specification. ``top_buffer_fill`` holds
+  its hits back for a latency and 20 crossings around each such write.
+- The lost-hit ring and its read register are not triplicated, so an upset
+  there can clear or set the flag of one event (specification, section
+  Lost-hit flag).
 
 - One early run of ``top_watchdog``, made while the recovery was being built,
   reported a flush that left words in two columns and a later event holding
