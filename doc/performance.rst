@@ -280,6 +280,13 @@ Results
      - no hit lost after the regions, no event flagged (22,345 hits)
      - ``omr_top`` at 8 x 8 cores, 4,000 triggers in two segments
      - miss, too few triggers
+   * - 1.5 x design rate, lost-hit flag of the RTL chip
+     - every event that misses a hit flagged (no target of its own)
+     - 24 of 6,000 events flagged (0.40 %), none missing a hit without the
+       flag, nothing lost after the regions
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
+       four segments
+     - miss, too few triggers
    * - 1.5 x design rate, region buffers
      - nothing lost but flagged truncations
      - 0.043 % of the hits of triggered crossings lost to overflow (2,072 of
@@ -330,6 +337,20 @@ none of their 22,711 hits. Of their 8,000 tokens of the 48-core columns, 5
 came up to 2 clocks later than the link model, within the delay the
 full-size link runs already use. The figure in the table sums their counts
 with those of seeds 1 to 4.
+
+The RTL chip with the lost-hit flag was run at 1.5 times the rate in four
+segments of 1,500 triggers with seeds 1 to 4, started by hand with the
+plusargs of ``make perf`` and merged with its merge script. Of 33,321 hits of
+triggered crossings, 13 (0.039 %) were lost to region overflow, none of them
+drain-busy, and none after the regions. The chip refused 576 leading edges
+over all crossings, in agreement with the bench's buffer rule in every column
+and crossing. 24 of the 6,000 events carried the lost flag. Every event that
+missed a hit was among them, and 13 of them missed nothing, because the loss
+in their crossing, or the next, was in another region or in an untriggered
+crossing's place. The flag reads the whole chip, so at full size with 42
+times the hits of 8 x 8 the share of flagged events will be far higher than
+here. The 4,000 triggers of the earlier run below are from the RTL before the
+flag.
 
 The run at 1.5 times the rate has segments with seeds 1 and 2 of 2,000
 triggers each, started by hand with the plusargs of ``make perf`` and merged
