@@ -345,9 +345,9 @@ triggered crossings, 13 (0.039 %) were lost to region overflow, none of them
 drain-busy, and none after the regions. The chip refused 576 leading edges
 over all crossings, in agreement with the bench's buffer rule in every column
 and crossing. 24 of the 6,000 events carried the lost flag. Every event that
-missed a hit was among them, and 13 of them missed nothing, because the loss
-in their crossing, or the next, was in another region or in an untriggered
-crossing's place. The flag reads the whole chip, so at full size with 42
+missed a hit was among them, and 13 of them missed nothing. With association
+on the flag of event n also reads crossing n+1, and a lost edge of n+1 belongs
+to event n only when it is the small partner of a large hit of n. The flag reads the whole chip, so at full size with 42
 times the hits of 8 x 8 the share of flagged events will be far higher than
 here. The 4,000 triggers of the earlier run below are from the RTL before the
 flag.
