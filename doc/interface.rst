@@ -445,11 +445,19 @@ is released. The margin covers frame decoding, the execution delay, one
 triggered crossing per crossing and the broadcast, so every trigger reaches the
 regions before the entries it names expire.
 
+The trigger manager launches the expiry stamp of crossing ``x`` in phase 0 of
+crossing ``x-1``, one crossing ahead like the strobe. The regions hold it from
+phase 0 of crossing ``x``, and an entry it releases is free for the leading
+edges of crossing ``x``. With a steady latency, an untriggered entry of
+crossing ``m`` therefore holds its place for the edges of crossings ``m+1`` to
+``m+L+10``.
+
 When the latency is lowered, the expiry stamp sweeps through every stamp the
 new setting skips, one per clock, before it follows the new window. When it is
-raised, expiry pauses until the window catches up. Regions compare the expiry
-stamp on every clock, not only on crossing boundaries, so no stamp of the
-sweep is missed. After a latency write, triggers decided in the next
+raised, expiry pauses until the window catches up. Both start in the clock in
+which the trigger manager first sees the new latency. Regions compare the
+expiry stamp on every clock, not only on crossing boundaries, so no stamp of
+the sweep is missed. After a latency write, triggers decided in the next
 ``MAX_LATENCY + EXPIRY_MARGIN`` crossings see the new latency, and hits from
 crossings before the write may be missing from their events.
 
@@ -921,6 +929,16 @@ All four lanes run in step and always transmit.
   takes its blocks in crossing ``floor(66k/32)`` and sends its first bit in the
   next crossing. Every block a lane sends is scrambled, idle and marker blocks
   included.
+
+When the trailer of an event enters the output register of the event builder,
+at most eight blocks that come before it in the block FIFO have not yet been
+written to the FIFO. The FIFO takes at most one block per clock, and only while
+it holds fewer than 256 blocks. A block therefore enters the FIFO after the
+clock in which a lane took the block 256 places before it, after the latest
+idle block sent by an active lane before it, and at least one clock after the
+block before it. The trailer enters the output register no earlier than the
+block nine places before it enters the FIFO, and no later than the clock in
+which a lane takes the trailer.
 
 A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
 scrambled payload from bit 63 down. The payload passes the self-synchronizing

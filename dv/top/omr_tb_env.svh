@@ -265,6 +265,7 @@ class omr_env;
     item.coalesced = event_in.coalesced;
     item.records = event_in.count;
     item.trailer_crossing = event_in.trailer_crossing;
+    item.trailer_place = event_in.trailer_place;
     item.truncated = event_in.truncated;
     item.duplicate = event_in.duplicate;
     item.timeout = event_in.timeout;
@@ -272,7 +273,7 @@ class omr_env;
     omr_log::check(event_in.trailer_l1id == event_in.l1id, $sformatf("%s: trailer L1ID %0d", name, event_in.trailer_l1id));
     omr_log::check(event_in.decode_ok, $sformatf("%s: record decoding: %s", name, event_in.decode_error));
     if (recovery_checks) judge_recovery(item, event_in, name);
-    entries_high = check_tags(item, name);
+    entries_high = check_tags(item, event_in, name);
 
     // L1ID: consecutive, zero after an ECR. While the event-order FIFO is
     // full the ECR waits with the closure of the open run.
@@ -410,10 +411,14 @@ class omr_env;
     return count;
   endfunction
 
-  // A tag is held from the issue slot of its crossing until its event closes.
-  // The close lies between the drain of its records and its trailer on the
-  // lane. Descriptors leave the event-order FIFO no later than their close.
-  function int check_tags(omr_exp_event item, string name);
+  // A tag is held from the issue slot of its crossing until its event closes,
+  // the clock in which the trailer enters the builder's output register. The
+  // tag is released on the next edge and can be taken two edges later. The
+  // close lies between the drain of its records and the lane taking the
+  // trailer, and follows the entry of the block CLOSE_PLACES places ahead of
+  // the trailer into the block FIFO. Descriptors leave the event-order FIFO
+  // no earlier than the close of the event before.
+  function int check_tags(omr_exp_event item, omr_rx_event event_in, string name);
     int open_low = 0;
     int open_high = 0;
     int entries_high = 0;
@@ -422,13 +427,13 @@ class omr_env;
     for (int i = model.done.size() - 1; i >= 0; i--) begin
       omr_exp_event other = model.done[i];
       bit run_member = other.coalesced && i > 0 && model.done[i-1].coalesced;
-      if (other.close_ub <= item.issue_lb && other.close_lb <= item.issue_ub && other.pop_lb <= item.issue_ub) break;
-      if (other.close_ub > item.issue_lb) begin
+      if (other.close_ub + 3 <= item.issue_lb && other.pop_lb < item.issue_lb) break;
+      if (other.close_ub + 3 > item.issue_lb) begin
         if (!run_member) entries_high++;
         if (!other.empty) open_high++;
       end
-      if (other.pop_lb > item.issue_ub && !run_member) entries_low++;
-      if (!other.empty && other.close_lb > item.issue_ub) open_low++;
+      if (other.pop_lb >= item.issue_lb && !run_member) entries_low++;
+      if (!other.empty && other.close_lb + 3 > item.issue_lb) open_low++;
     end
     if (item.coalesced) begin
       omr_log::check(item.empty, $sformatf("%s: coalesced without the empty flag", name));
@@ -442,10 +447,13 @@ class omr_env;
         if (open_low < num_tags) model.empty_open++;
       end else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
-    item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
+    item.close_ub = PHASES * event_in.trailer_taken + PHASES - 1;
     item.pop_lb = previous_close;
-    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close) + item.records / 2;
-    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close) + item.records / 2;
+    // The builder sends one beat per clock, a header, up to two records per
+    // beat and a trailer.
+    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close + 1) + (item.records + 1) / 2 + 1;
+    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close + 1) + (item.records + 1) / 2 + 1;
+    item.close_lb = max_int(item.close_lb, link.entered_after(item.trailer_place - CLOSE_PLACES - 1));
     model.last_tagged_close_lb = item.close_lb;
     return entries_high;
   endfunction

@@ -60,6 +60,8 @@ class omr_rx_event;
   bit tag_error;
   int header_crossing;
   int trailer_crossing;
+  int trailer_place;  // position of the trailer in the block FIFO order since reset
+  int trailer_taken;  // crossing in which a lane took the trailer from the FIFO
   bit [63:0] data[$];
   rx_record_t records[$];
   bit decode_ok;
@@ -179,6 +181,12 @@ class omr_link_rx;
   int order_errors;
   int late_lane_blocks;
 
+  // BLOCK FIFO ORDER
+  int fifo_places;  // blocks taken from the block FIFO since reset
+  int fifo_taken[$];  // crossing in which each block was taken
+  int fifo_floor[$];  // earliest clock in which each block can have entered
+  int fifo_idle_crossing;  // latest crossing in which an active lane found the FIFO empty
+
   function new(int chip, int skew_seed);
     chip_id = chip;
     for (int i = 0; i < LANES; i++) lanes[i] = new(i, (skew_seed == 0) ? 0 : int'(urand(25)));
@@ -191,6 +199,32 @@ class omr_link_rx;
     slots = 0;
     have_marker = 0;
     in_event = 0;
+    fifo_places = 0;
+    fifo_taken.delete();
+    fifo_floor.delete();
+    fifo_idle_crossing = 0;
+  endfunction
+
+  function int entered_after(int place);
+    if (place < 0 || place >= fifo_places) return 0;
+    return fifo_floor[place];
+  endfunction
+
+  // A block enters the FIFO after the FIFO was last found empty, after the
+  // block BLOCK_FIFO_DEPTH places ahead of it was taken, and at least a
+  // clock after the block before it.
+  function void take_fifo_block(rx_block_t block);
+    int floor = PHASES * fifo_idle_crossing;
+    if (fifo_places > 0) floor = max_int(floor, fifo_floor[fifo_places-1] + 1);
+    if (fifo_places >= BLOCK_FIFO_DEPTH) floor = max_int(floor, PHASES * fifo_taken[fifo_places-BLOCK_FIFO_DEPTH] + 1);
+    fifo_taken.push_back(taken_crossing(block));
+    fifo_floor.push_back(floor);
+    fifo_places++;
+  endfunction
+
+  // Slot k takes its blocks in crossing floor(66k/32).
+  function int taken_crossing(rx_block_t block);
+    return (block.slot >= 0) ? 66 * block.slot / 32 : block.crossing - 4;
   endfunction
 
   function bit all_locked();
@@ -271,7 +305,10 @@ class omr_link_rx;
       if (is_type(slot_blocks[i], BLK_IDLE)) begin
         idle_blocks++;
         omr_log::check(slot_blocks[i].payload == idle_payload(), $sformatf("link rx: idle block %h", slot_blocks[i].payload));
-        if (i < active) idle_seen = 1;
+        if (i < active) begin
+          idle_seen = 1;
+          fifo_idle_crossing = taken_crossing(slot_blocks[i]);
+        end
         continue;
       end
       if (i >= active) begin
@@ -281,6 +318,7 @@ class omr_link_rx;
       // Lanes may take their blocks on different clocks of a slot, so a later
       // lane can carry a block that arrived after an earlier lane went idle.
       if (idle_seen) late_lane_blocks++;
+      take_fifo_block(slot_blocks[i]);
       deliver(slot_blocks[i]);
     end
   endfunction
@@ -323,6 +361,8 @@ class omr_link_rx;
         current.stale = p[17];
         current.tag_error = p[16];
         current.trailer_crossing = block.crossing;
+        current.trailer_place = fifo_places - 1;
+        current.trailer_taken = fifo_taken[fifo_places-1];
         omr_log::check(p[15:0] == '0, $sformatf("link rx: trailer with nonzero reserved bits %h", p));
         decode_records(current);
         events.push_back(current);

@@ -33,7 +33,7 @@ class omr_entry;
   bit triggered;
   int trig_l1id;
   int trig_issue;
-  int release_ub;
+  int release_ub;  // clocks, the latest close of its event
   int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
   int assoc_lb;
   int assoc_ub;
@@ -60,6 +60,7 @@ class omr_exp_event;
   bit coalesced;
   int records;
   int trailer_crossing;
+  int trailer_place;
   int close_lb;
   int close_ub;
   bit truncated;
@@ -136,6 +137,14 @@ class omr_model;
   omr_entry entries_at[int][$];
   int lost_certain;
   int lost_maybe;
+
+  // EXPIRY
+  // The trigger manager's expiry stamp, stepped every clock once under the
+  // lowest and once under the highest latency the register may hold.
+  int expire_stamp[2];
+  int expire_clock;  // next clock to step
+  int expire_launch_early[int];  // launch clock of every stamp, unwrapped
+  int expire_launch_late[int];
   int pruned_lost_certain;
   int pruned_lost_maybe;
 
@@ -222,6 +231,11 @@ class omr_model;
     pruned_lost_maybe = 0;
     last_tagged_close_lb = 0;
     now = 0;
+    expire_stamp[0] = -max_latency - EXPIRY_MARGIN;
+    expire_stamp[1] = -max_latency - EXPIRY_MARGIN;
+    expire_clock = 0;
+    expire_launch_early.delete();
+    expire_launch_late.delete();
   endfunction
 
   function void record_history(ref history_t hist[$], input int crossing, input int value);
@@ -463,9 +477,64 @@ class omr_model;
     return d + 1 + delay;
   endfunction
 
+  // EXPIRY
+  // A write takes effect within four crossings of its decision, so its value
+  // may be held from phase 0 of crossing d+1 and is held from crossing d+5.
+  function void latency_range(int clock, output int low, output int high);
+    low = 1 << 30;
+    high = 0;
+    for (int i = latency_hist.size() - 1; i >= 0; i--) begin
+      int start = (i == 0) ? -(1 << 30) : PHASES * (latency_hist[i].crossing + 1);
+      int settled = (i == 0) ? -(1 << 30) : PHASES * (latency_hist[i].crossing + 5);
+      if (clock < start) continue;
+      low  = min_int(low, latency_hist[i].value);
+      high = max_int(high, latency_hist[i].value);
+      if (clock >= settled) break;
+    end
+  endfunction
+
+  // The stamp launched in a clock of crossing x is that of crossing x+1. It
+  // moves by one stamp per clock towards its target, which sweeps the stamps
+  // skipped by a lowered latency and pauses on a raised one.
+  function void step_expiry(int upto);
+    while (expire_clock <= upto) begin
+      int crossing = floor_div(expire_clock, PHASES);
+      int low;
+      int high;
+      latency_range(expire_clock, low, high);
+      if (expire_stamp[0] < crossing + 1 - low - int'(EXPIRY_MARGIN)) begin
+        expire_stamp[0]++;
+        expire_launch_early[expire_stamp[0]] = expire_clock;
+      end
+      if (expire_stamp[1] < crossing + 1 - high - int'(EXPIRY_MARGIN)) begin
+        expire_stamp[1]++;
+        expire_launch_late[expire_stamp[1]] = expire_clock;
+      end
+      expire_clock++;
+    end
+  endfunction
+
+  // Launch clock of the expiry of stamp m, at the earliest or the latest.
+  // A stamp not yet launched goes out after the clocks stepped so far.
+  function int expiry_launch(int m, bit latest);
+    if (!latest && expire_launch_early.exists(m)) return expire_launch_early[m];
+    if (latest && expire_launch_late.exists(m)) return expire_launch_late[m];
+    return latest ? (1 << 30) : expire_clock;
+  endfunction
+
+  // The regions see the stamp BCAST_LATENCY clocks after its launch and
+  // release the entry on the edge that ends that clock. An entry released
+  // before the strobe clock of crossing x is free for the edges of x.
+  function int expiry_free(int m, bit latest);
+    int launch = expiry_launch(m, latest);
+    if (launch >= (1 << 29)) return 1 << 29;
+    return floor_div(launch + int'(BCAST_LATENCY) + 1, PHASES);
+  endfunction
+
   // HITS
   function void begin_crossing(int n);
     now = n;
+    step_expiry(PHASES * n - 1);
   endfunction
 
   function int region_id(int row, int col);
@@ -519,20 +588,25 @@ class omr_model;
   endfunction
 
   // OCCUPANCY
+  // The first crossing whose leading edges may find the entry free (low) and
+  // the first whose edges certainly do (high). A triggered entry is read no
+  // earlier than TOKEN_DELAY clocks after its trigger reached the column
+  // head, in phase 3 of the crossing after the issue, so from crossing
+  // issue + 3 on, and no later than the close of its event.
   function void release_bounds(omr_entry entry, output int low, output int high);
     if (entry.assoc == 1) begin
-      low  = entry.assoc_lb;
-      high = entry.assoc_ub;
+      low  = entry.assoc_lb - 1;
+      high = entry.assoc_ub + 2;
       return;
     end
     if (entry.triggered) begin
-      low  = entry.trig_issue;
-      high = entry.release_ub;
+      low  = entry.trig_issue + 3;
+      high = floor_div(entry.release_ub, PHASES) + 1;
     end else begin
-      low  = entry.m + EXPIRY_MARGIN + latency_min_since(entry.m) - 2;
-      high = entry.m + EXPIRY_MARGIN + latency_max_since(entry.m) + 8;
+      low  = expiry_free(entry.m, 0);
+      high = expiry_free(entry.m, 1);
     end
-    if (entry.assoc == 2) low = min_int(low, entry.assoc_lb);
+    if (entry.assoc == 2) low = min_int(low, entry.assoc_lb - 1);
   endfunction
 
   function void allocate(omr_entry entry);
@@ -544,10 +618,10 @@ class omr_model;
       int low;
       int high;
       release_bounds(other, low, high);
-      if (high < entry.m - 1) continue;
+      if (high <= entry.m) continue;
       keep.push_back(other);
       possible++;
-      if (other.alloc == 1 && low >= entry.m + 2) certain++;
+      if (other.alloc == 1 && low > entry.m) certain++;
     end
     region_live[entry.region] = keep;
     if (possible < buffer_depth) entry.alloc = 1;
@@ -626,12 +700,14 @@ class omr_model;
     foreach (entries_at[n][i]) begin
       omr_entry entry = entries_at[n][i];
       bit firm;
-      int expiry_lb = entry.m + EXPIRY_MARGIN + latency_min_since(entry.m) - 2;
       if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) begin
         if (entry.alloc == 0) hits_lost_in_triggered += entry.hits.size();
         continue;
       end
-      firm = entry.alloc == 1 && !item.fuzzy && item.issue_ub / 8 < expiry_lb;
+      // A trigger and an expiry that reach the region on one clock leave the
+      // entry triggered, and both take BCAST_LATENCY clocks from the launch.
+      if (!item.fuzzy && item.issue_ub > expiry_launch(entry.m, 1)) continue;
+      firm = entry.alloc == 1 && !item.fuzzy && item.issue_ub <= expiry_launch(entry.m, 0);
       foreach (entry.hits[j]) begin
         exp_hit_t slot;
         if (entry.hits[j].moved == 1) continue;
@@ -657,7 +733,7 @@ class omr_model;
       entry.triggered = 1;
       entry.trig_l1id = item.l1id;
       entry.trig_issue = item.c + 3 + item.k;
-      entry.release_ub = item.trailer_crossing + 2;
+      entry.release_ub = item.close_ub;
     end
   endfunction
 

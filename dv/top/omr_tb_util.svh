@@ -22,6 +22,10 @@ typedef bit [MAX_PIX_COLS-1:0] pix_row_t;
 localparam int OPEN_LOSS_PERCENT = 1;  // of the hits checked
 localparam int OPEN_EMPTY_PERCENT = 5;  // of the events checked
 
+// Blocks ahead of a trailer that may still be on their way to the block FIFO
+// when its tag is released
+localparam int CLOSE_PLACES = 8;
+
 class omr_log;
   static int checks;
   static int errors;
