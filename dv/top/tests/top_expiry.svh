@@ -12,21 +12,28 @@
     for (int i = 0; i < fillers; i++) void'(hit_at(region_row + 1, region_col + (i % 2), start + 2 + 2 * i, 1));
     if (late != again && hit_at(region_row + 1, region_col + 1, late, urand_between(1, 9))) void'(trigger_at(late));
     if (hit_at(region_row, region_col, again, 3)) void'(trigger_at(again));
-    // a triggered long pulse in the next region
-    if (hit_at(region_row, (region_col + 2) % PIXEL_COLS, start, long_length)) void'(trigger_at(start));
+    // A triggered long pulse in the next region, a crossing later, so that the
+    // first pulse stays untriggered.
+    if (hit_at(region_row, (region_col + 2) % PIXEL_COLS, start + 1, long_length)) void'(trigger_at(start + 1));
   endtask
 
   function automatic int urandom_offset(int range);
     return int'(urand(2 * range + 1)) - range;
   endfunction
 
+  // Cases start EXPIRY_SPACING crossings apart, so that no trigger of one
+  // case names the first pulse or a filler of another at latencies 16 and
+  // 40. A triggered entry leaves its region by readout, at a time the ports
+  // do not show.
+  localparam int EXPIRY_SPACING = 31;
+
   task automatic expiry_run(int latency, int frontend, int cases);
     int base;
     write_reg(REG_LATENCY, latency);
     write_reg(REG_FRONTEND, frontend);
     base = env.crossing + 40;
-    for (int i = 0; i < cases; i++) expiry_case(i, base + 6 * i, latency, int'(urand(8)));
-    wait_crossings(6 * cases + latency + 60);
+    for (int i = 0; i < cases; i++) expiry_case(i, base + EXPIRY_SPACING * i, latency, int'(urand(8)));
+    wait_crossings(EXPIRY_SPACING * cases + latency + 60);
     drain();
   endtask
 
