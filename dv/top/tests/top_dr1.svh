@@ -15,7 +15,11 @@
   task automatic test_dr1();
     bench_start();
     wait_lock();
+    // An event of core row 0 takes about five blocks, and four lanes send two
+    // blocks per crossing, so the output falls behind, holds its events open
+    // and runs the tag pool dry.
     env.buffer_pressure = 1;
+    env.tag_pressure = 1;
     write_reg(REG_LATENCY, 100);
     dr1_core_run(env.crossing + 20, 160, 0.02);
     write_reg(REG_LATENCY, 30);
