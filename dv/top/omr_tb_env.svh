@@ -473,7 +473,10 @@ class omr_env;
     int previous_key = -1;
     bit lenient = event_in.truncated || event_in.stale;
     bit flushed = item.recovery == 2 || (item.recovery == 1 && !keep_records);
-    if (item.latency_fuzzy) return;
+    if (item.latency_fuzzy) begin
+      model.latency_open += model.hits_at(item.n);
+      return;
+    end
     model.collect(item, hits);
     if (hits.num() > 0 && event_in.records.size() > 0) plant_hits(hits);
     if (event_in.truncated) omr_log::check(limit != 0 && event_in.count == limit, $sformatf("%s: truncated with %0d records, limit %0d", name, event_in.count, limit));
@@ -726,6 +729,7 @@ class omr_env;
   function void summary();
     int losses_allowed;
     int empties_allowed;
+    int others_allowed;
     model.resolve_all(model.now - 17);
     $display("summary: %0d crossings, %0d resets, %0d events (%0d empty, %0d coalesced), %0d records, %0d hits checked, %0d optional hits seen",
              global_crossing + 1, resets, model.events_checked, model.empty_events, model.coalesced_events, model.records_seen,
@@ -736,18 +740,25 @@ class omr_env;
              readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
 
     // UNCERTAIN OUTCOMES
-    // A hit whose entry may or may not have found room, and an empty flag the
-    // tag and FIFO bounds allowed without requiring it, are accepted unjudged,
-    // so their number is capped.
+    // A hit whose entry may or may not have found room, an empty flag the tag
+    // and FIFO bounds allowed without requiring it, and a hit left optional
+    // for another reason are accepted unjudged, so their number is capped.
+    // Hits of a crossing before a latency write whose trigger follows it may
+    // be missing by the specification, so they are counted only.
     losses_allowed = buffer_pressure ? model.hits_checked * OPEN_LOSS_PERCENT / 100 : 0;
     empties_allowed = tag_pressure ? model.events_checked * OPEN_EMPTY_PERCENT / 100 : 0;
-    $display("summary: uncertain outcomes, %0d possible losses (bound %0d, buffer pressure %0d), %0d empty flags (bound %0d, tag pressure %0d)",
-             model.lost_maybe, losses_allowed, buffer_pressure, model.empty_open, empties_allowed, tag_pressure);
+    others_allowed = model.hits_checked * OPEN_OTHER_PERCENT / 100;
+    $display("summary: uncertain outcomes, %0d possible losses (bound %0d, buffer pressure %0d), %0d empty flags (bound %0d, tag pressure %0d), %0d other optional hits (bound %0d), %0d hits across a latency write (not bound)",
+             model.lost_maybe, losses_allowed, buffer_pressure, model.empty_open, empties_allowed, tag_pressure, model.other_open, others_allowed,
+             model.latency_open);
     omr_log::check(model.lost_maybe <= losses_allowed,
                    $sformatf("uncertain outcomes: %0d possible losses against %0d hits checked, bound %0d", model.lost_maybe, model.hits_checked,
                              losses_allowed));
     omr_log::check(model.empty_open <= empties_allowed,
                    $sformatf("uncertain outcomes: %0d empty flags neither required nor forbidden against %0d events checked, bound %0d",
                              model.empty_open, model.events_checked, empties_allowed));
+    omr_log::check(model.other_open <= others_allowed,
+                   $sformatf("uncertain outcomes: %0d hits optional for other reasons against %0d hits checked, bound %0d", model.other_open,
+                             model.hits_checked, others_allowed));
   endfunction
 endclass

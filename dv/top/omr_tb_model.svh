@@ -156,6 +156,8 @@ class omr_model;
   int hits_lost_in_triggered;
   int empty_events;
   int empty_open;  // empty flags the tag and FIFO bounds allowed but did not require
+  int other_open;  // hits with room left optional by a configuration write, a move or an expiry race
+  int latency_open;  // hits of crossings before a latency write, triggered after it
   int coalesced_events;
   int records_seen;
   int trigger_hist_bins;
@@ -713,12 +715,20 @@ class omr_model;
         if (entry.hits[j].moved == 1) continue;
         slot.hit = entry.hits[j];
         slot.must = firm && entry.hits[j].moved == 0 && !entry.hits[j].fuzzy;
+        if (!slot.must && entry.alloc == 1) begin
+          if (item.fuzzy) latency_open++;
+          else other_open++;
+        end
         hits[entry.hits[j].row*cols+entry.hits[j].col] = slot;
       end
       foreach (entry.moved_in[j]) begin
         exp_hit_t slot;
         slot.hit = entry.moved_in[j];
         slot.must = firm && entry.moved_in[j].moved == 1 && !entry.moved_in[j].fuzzy && entry.moved_in[j].home.alloc == 1;
+        if (!slot.must && entry.alloc == 1 && entry.moved_in[j].home.alloc == 1) begin
+          if (item.fuzzy) latency_open++;
+          else other_open++;
+        end
         hits[entry.moved_in[j].row*cols+entry.moved_in[j].col] = slot;
       end
       hits_in_triggered += entry.hits.size();
@@ -735,6 +745,14 @@ class omr_model;
       entry.trig_issue = item.c + 3 + item.k;
       entry.release_ub = item.close_ub;
     end
+  endfunction
+
+  // Hits of a crossing whose event is not judged, because the latency
+  // changed around its trigger.
+  function int hits_at(int n);
+    int count = 0;
+    if (entries_at.exists(n)) foreach (entries_at[n][i]) count += entries_at[n][i].hits.size();
+    return count;
   endfunction
 
   // Diagnosis of a hit nobody expected.

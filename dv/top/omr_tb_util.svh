@@ -21,6 +21,7 @@ typedef bit [MAX_PIX_COLS-1:0] pix_row_t;
 // Uncertain outcomes a test may leave, under buffer or tag pressure only
 localparam int OPEN_LOSS_PERCENT = 1;  // of the hits checked
 localparam int OPEN_EMPTY_PERCENT = 5;  // of the events checked
+localparam int OPEN_OTHER_PERCENT = 2;  // of the hits checked, in every test
 
 // Blocks ahead of a trailer that may still be on their way to the block FIFO
 // when its tag is released
