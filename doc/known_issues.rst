@@ -20,30 +20,33 @@ Failing tests
 -------------
 
 These tests leave more open outcomes on seed 1 than the limits of the
-verification plan allow. The first three run the tag pool or the event-order
-FIFO dry with one active lane, whose backlog holds the event builder's output.
-An event's trailer can then leave the lane up to the 256 blocks of the block
-FIFO after the event closed, and the model takes the trailer as the latest
-close, so none of their empty flags is judged. The same trailer is the latest
-release of a triggered entry, which leaves most edges of ``top_dr1`` open.
+verification plan allow. The model now bounds an event's close by the builder's
+beats and by the block FIFO, which holds under a backlogged lane, but the
+stimulus of the first three keeps the tag pool or the event-order FIFO at its
+threshold with a trigger in every crossing. Each such decision then falls
+within a few clocks of a close, closer than the specification fixes the
+builder and the formatter, so it stays open however tight the bounds on the
+lanes are.
 
 - Test ``top_params_low``: 8 of 8 empty flags open in the trigger storm,
-  against a limit of 4 for 91 events.
+  against a limit of 4 for 91 events. Each issue came a few crossings before
+  the close that would have freed a tag, and the lower bound on that close
+  lies 2 to 11 crossings early, because the storm's events close every 23
+  clocks or so while the beats of the builder account for 20.
 - Test ``top_ecr_tags``: 29 of 29 empty flags open, against a limit of 6 for
-  124 events.
-- Test ``top_dr8``: 238 of 238 empty flags open, 213 of them coalesced while
-  the event-order FIFO may or may not have been nearly full, against a limit
-  of 22 for 452 events.
-- Test ``top_dr1``: 647 possible losses against a limit of 34 for 3,434 hits
-  checked (11 certain), and 14 open empty flags against none. With a trigger
-  in every crossing the output backlog reached 263 crossings, so triggered
-  entries stay between their bounds for hundreds of crossings, and the tag
-  pool ran dry although the test declares no tag pressure.
-- Test ``top_expiry``: 54 possible losses against a limit of 8 for 874 hits
-  checked, and no certain loss. The fillers meet entries inside the model's
-  expiry window, which runs from 2 crossings before to 8 after the expiry
-  crossing of the specification, so no edge that finds the buffer full is
-  judged.
+  124 events. They fall while the first events still close every 30 clocks,
+  before the block FIFO fills.
+- Test ``top_dr8``: 218 of 238 empty flags open, against a limit of 22 for
+  452 events. For most coalesced events the model proves 54 or 55 waiting
+  descriptors where 56 are needed, and for the empty ones 31 open tags where
+  32 are. Up to eight blocks may wait between the builder and the block FIFO,
+  and with one lane each of them moves the bound by about 16 clocks.
+- Test ``top_dr1``: 627 possible losses against a limit of 34 for 3,434 hits
+  checked (11 certain). The output falls behind by over 250 crossings, and a
+  triggered entry is read out up to the 256 blocks of the block FIFO before a
+  lane shows its trailer, which is the latest release the ports allow. Its 14
+  empty flags are within the limit of 14 now that the test declares tag
+  pressure.
 
 Features not yet built
 ----------------------
@@ -113,6 +116,17 @@ Design weaknesses
 
 Checks with reduced scope
 -------------------------
+
+- The specification's bound of eight blocks between the builder's output
+  register and the block FIFO has no design document behind it. It is the
+  largest count seen at the FIFO's push port when a tag was released, over
+  ``top_params_low``, ``top_ecr_tags``, ``top_dr8`` and ``top_dr1``, with a
+  probe that the top-level testbench does not keep. The model relies on it,
+  and a test that broke it would report a tag or a descriptor taken while the
+  model holds it in use.
+- The launch of the expiry stamp in phase 0 of the crossing before follows the
+  reference model of the trigger-manager unit test, which passes against the
+  RTL. ``top_expiry`` agrees with it on every edge that meets a full buffer.
 
 - Verilator lints the periphery and the core (buffer depths 4, 8 and 16) at
   full size, the whole top at 2 x 2 cores, and the whole top at 64 x 64 and

@@ -33,19 +33,46 @@ The scoreboard checks, in every top-level test:
 Uncertain outcomes
 ~~~~~~~~~~~~~~~~~~
 
-The model frees a triggered entry no earlier than the issue of its trigger and
-no later than the last lane word of its event, and an untriggered entry within
-the expiry window of its latency. A leading edge that finds its region's buffer
-full under the latest releases but not under the earliest may or may not have
-been stored. Its hits are possible losses, which the scoreboard accepts both in
-the event and missing from it. In the same way, an event flagged empty while
-the earliest closes leave a tag free but the latest closes do not is accepted,
-and so is a coalesced event while the event-order FIFO may or may not have been
-nearly full. Such an event hides every hit of its crossing.
+The model frees an untriggered entry for the leading edges of exactly the
+crossing in which its expiry reaches the regions. It steps the trigger
+manager's expiry stamp every clock, from ``MAX_LATENCY`` after reset, with the
+sweep after a lowered latency and the pause after a raised one. The one
+freedom the specification leaves is the clock in which a latency write takes
+effect, anywhere in the four crossings after its decision, so the model steps
+the stamp once under the lowest and once under the highest latency the
+register may hold. Once both follow the window again they give the same
+crossing.
+
+A triggered entry may be free for the edges from the third crossing after its
+issue, the earliest its token can reach it after ``BCAST_LATENCY`` and
+``TOKEN_DELAY``, and is certainly free after the clock in which a lane takes
+the trailer of its event. An event closes when its trailer enters the
+builder's output register. The model bounds the close from below by the
+builder's beats (a header, two records per beat and a trailer, one beat per
+clock after the close of the event before) and by the block FIFO as the
+specification gives it, through the block nine places before the trailer. It
+bounds the close from above by the lane taking the trailer. A tag can be taken
+in an issue slot from three clocks after the close, and a descriptor stays in
+the event-order FIFO at least until the close of the event before it.
+
+A leading edge that finds its region's buffer full under the latest releases
+but not under the earliest may or may not have been stored. Its hits are
+possible losses, which the scoreboard accepts both in the event and missing
+from it. In the same way, an event flagged empty while the earliest closes
+leave a tag free but the latest closes do not is accepted, and so is a
+coalesced event while the event-order FIFO may or may not have been nearly
+full. Such an event hides every hit of its crossing.
+
+Other hits whose entry had room are optional because of a configuration
+write of the front end or the pixels close to the hit, a time-walk move that
+may or may not have happened, or a trigger that may reach the entry after its
+expiry. The hits of a crossing before a latency write whose trigger is decided
+after the write are optional too, and so is every hit of an event whose
+trigger is decided from one crossing before the write to five after it.
 
 A test that leaves too many outcomes open would pass without checking them, so
-the summary at the end of every top-level test prints both counts and fails the
-test when either exceeds its limit.
+the summary at the end of every top-level test prints the counts and fails the
+test when one exceeds its limit.
 
 .. list-table::
    :header-rows: 1
@@ -59,6 +86,12 @@ test when either exceeds its limit.
    * - empty flags neither required nor forbidden
      - 0
      - 5 % of the events checked
+   * - other optional hits
+     - 2 % of the hits checked
+     - 2 % of the hits checked
+   * - hits across a latency write
+     - not limited
+     - not limited
 
 A test declares buffer pressure when its stimulus fills region buffers, and
 tag pressure when it runs the tag pool or the event-order FIFO dry. Every other
@@ -71,72 +104,98 @@ test allows none.
      - Tests
    * - buffers
      - ``top_dr1``, ``top_expiry``, ``top_ecr_tags``, ``top_reset`` (latency
-       of 500 crossings after each reset), and the buffer fill of
-       ``top_params_low``, ``top_params_high`` and ``top_latency500``
+       of 500 crossings after each reset), ``top_seu`` (bursts on triggered
+       crossings), and the buffer fill of ``top_params_low``,
+       ``top_params_high`` and ``top_latency500``
    * - tags
-     - ``top_dr8``, ``top_ecr_tags``, the back-pressure part of
+     - ``top_dr1``, ``top_dr8``, ``top_ecr_tags``, the back-pressure part of
        ``top_watchdog`` and the trigger storm of ``top_params_low``
 
-The limits follow from the release bounds. An entry is certainly held until
-its trigger is issued or its expiry window opens, at least one latency after
-its edge, so an edge that finds the buffer filled within that time is judged.
-Only an edge that meets a full region while one of its entries lies between its
-bounds is left open, and under pressure that should be a small share of the
-hits. A tag in flight is open from the drain of its event's records to its
-trailer on the lane, which takes a few crossings when the output keeps up.
-Empty flags are fewer than hits, so their limit is a larger share of a smaller
-count.
+The limits follow from the release bounds. An untriggered entry is judged
+exactly, so only an edge that meets a full region while one of its triggered
+entries lies between its issue and the lane taking its trailer is left open.
+With the output keeping up that takes a few crossings, and under pressure it
+should be a small share of the hits. A tag in flight is open from the earliest
+close the beats and the block FIFO allow to the lane taking its trailer. Empty
+flags are fewer than hits, so their limit is a larger share of a smaller count.
 
-Hits made optional for other reasons are not limited here: a configuration
-write close to the hit, a trigger that may come after the entry expired, and a
-time-walk move that may or may not have happened.
+A configuration write of the front end leaves the edges from 16 crossings
+before its decision to 5 after open, and one of the pixels those from 1 before
+to 14 after. A time-walk move is open only when its decision may fall on the
+clock its earlier entry is triggered or expires, at least ``MIN_LATENCY``
+crossings after that entry. A test checks hits over hundreds of crossings, so
+these should stay below 2 % with or without pressure. Hits across a latency
+write are not limited, because the specification lets every one of them be
+missing.
 
-We ran all 25 top-level tests of ``make test`` once each on seed 1, without
-coverage, with these limits. The tests below left
-open outcomes and the other 17 left none. The six that fail do so on these
-limits alone and are listed in the known issues. ``top_reset`` first ran
-without declaring buffer pressure and failed with 12 possible losses. It was
-declared because its latency returns to 500 crossings after each reset, and
-the test passed when run again.
+We ran all 26 top-level tests of ``make test`` once each on seed 1, without
+coverage, with these limits and the bounds above. The earlier figures below
+come from the model before them, which freed an untriggered entry anywhere
+from 2 crossings before to 8 after its expiry crossing and took the trailer on
+the lane as the latest close of its event and the latest release of its
+triggered entries. ``top_dr1`` then declared no tag pressure, and the cases of
+``top_expiry`` overlapped. The tests below left open outcomes with either
+model, and the others left none. The four that fail do so on these limits
+alone and are listed in the known issues. ``top_dr7`` leaves 265 hits across
+its latency writes and ``top_reset`` 92, and no test leaves other optional
+hits.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
+     - Possible losses (limit), earlier model
+     - Open empty flags (limit), earlier model
      - Possible losses (limit)
      - Open empty flags (limit)
      - Result
    * - ``top_params_low``
      - 0 (10)
      - 8 of 8 empty (4)
+     - 0 (10)
+     - 8 of 8 empty (4)
      - fails
    * - ``top_ecr_tags``
+     - 17 (45)
+     - 29 of 29 empty (6)
      - 17 (45)
      - 29 of 29 empty (6)
      - fails
    * - ``top_dr8``
      - 0 (0)
      - 238 of 238 empty (22)
+     - 0 (0)
+     - 218 of 238 empty (22)
      - fails
    * - ``top_dr1``
      - 647 (34)
      - 14 of 14 empty (0)
+     - 627 (34)
+     - 14 of 14 empty (14)
      - fails
    * - ``top_expiry``
      - 54 (8)
      - 0 (0)
-     - fails
+     - 0 (4), 7 certain
+     - 0 (0)
+     - passes
    * - ``top_seu``
-     - 1 (0)
+     - 1 (120)
      - 0 (0)
-     - fails
-   * - ``top_watchdog``
+     - 0 (120)
      - 0 (0)
-     - 2 of 46 empty (18)
      - passes
    * - ``top_reset``
      - 12 (14)
      - 0 (0)
+     - 0 (14)
+     - 0 (0)
+     - passes
+   * - ``top_watchdog``
+     - 0 (0)
+     - 2 of 46 empty (18)
+     - 0 (0)
+     - 0 of 46 empty (18)
      - passes
 
 Builds

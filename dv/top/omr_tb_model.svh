@@ -263,12 +263,6 @@ class omr_model;
     return value;
   endfunction
 
-  function int latency_max_since(int crossing);
-    int value = history_at(latency_hist, crossing);
-    foreach (latency_hist[i]) if (latency_hist[i].crossing >= crossing - 5) value = max_int(value, latency_hist[i].value);
-    return value;
-  endfunction
-
   function int bcid_at(int crossing);
     int zero = 0;
     foreach (bcr_zero[i]) if (bcr_zero[i] <= crossing) zero = bcr_zero[i];
