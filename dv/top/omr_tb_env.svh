@@ -269,6 +269,7 @@ class omr_env;
     item.coalesced = event_in.coalesced;
     item.records = event_in.count;
     item.trailer_crossing = event_in.trailer_crossing;
+    item.trailer_place = event_in.trailer_place;
     item.truncated = event_in.truncated;
     item.duplicate = event_in.duplicate;
     item.timeout = event_in.timeout;
@@ -276,7 +277,7 @@ class omr_env;
     omr_log::check(event_in.trailer_l1id == event_in.l1id, $sformatf("%s: trailer L1ID %0d", name, event_in.trailer_l1id));
     omr_log::check(event_in.decode_ok, $sformatf("%s: record decoding: %s", name, event_in.decode_error));
     if (recovery_checks) judge_recovery(item, event_in, name);
-    entries_high = check_tags(item, name);
+    entries_high = check_tags(item, event_in, name);
 
     // L1ID: consecutive, zero after an ECR. While the event-order FIFO is
     // full the ECR waits with the closure of the open run.
@@ -415,10 +416,14 @@ class omr_env;
     return count;
   endfunction
 
-  // A tag is held from the issue slot of its crossing until its event closes.
-  // The close lies between the drain of its records and its trailer on the
-  // lane. Descriptors leave the event-order FIFO no later than their close.
-  function int check_tags(omr_exp_event item, string name);
+  // A tag is held from the issue slot of its crossing until its event closes,
+  // the clock in which the trailer enters the builder's output register. The
+  // tag is released on the next edge and can be taken two edges later. The
+  // close lies between the drain of its records and the lane taking the
+  // trailer, and follows the entry of the block CLOSE_PLACES places ahead of
+  // the trailer into the block FIFO. Descriptors leave the event-order FIFO
+  // no earlier than the close of the event before.
+  function int check_tags(omr_exp_event item, omr_rx_event event_in, string name);
     int open_low = 0;
     int open_high = 0;
     int entries_high = 0;
@@ -427,13 +432,13 @@ class omr_env;
     for (int i = model.done.size() - 1; i >= 0; i--) begin
       omr_exp_event other = model.done[i];
       bit run_member = other.coalesced && i > 0 && model.done[i-1].coalesced;
-      if (other.close_ub <= item.issue_lb && other.close_lb <= item.issue_ub && other.pop_lb <= item.issue_ub) break;
-      if (other.close_ub > item.issue_lb) begin
+      if (other.close_ub + 3 <= item.issue_lb && other.pop_lb < item.issue_lb) break;
+      if (other.close_ub + 3 > item.issue_lb) begin
         if (!run_member) entries_high++;
         if (!other.empty) open_high++;
       end
-      if (other.pop_lb > item.issue_ub && !run_member) entries_low++;
-      if (!other.empty && other.close_lb > item.issue_ub) open_low++;
+      if (other.pop_lb >= item.issue_lb && !run_member) entries_low++;
+      if (!other.empty && other.close_lb + 3 > item.issue_lb) open_low++;
     end
     if (item.coalesced) begin
       omr_log::check(item.empty, $sformatf("%s: coalesced without the empty flag", name));
@@ -447,10 +452,13 @@ class omr_env;
         if (open_low < num_tags) model.empty_open++;
       end else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
-    item.close_ub = 8 * (item.trailer_crossing + 1) + 16;
+    item.close_ub = PHASES * event_in.trailer_taken + PHASES - 1;
     item.pop_lb = previous_close;
-    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close) + item.records / 2;
-    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close) + item.records / 2;
+    // The builder sends one beat per clock, a header, up to two records per
+    // beat and a trailer.
+    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close + 1) + (item.records + 1) / 2 + 1;
+    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close + 1) + (item.records + 1) / 2 + 1;
+    item.close_lb = max_int(item.close_lb, link.entered_after(item.trailer_place - CLOSE_PLACES - 1));
     model.last_tagged_close_lb = item.close_lb;
     return entries_high;
   endfunction
@@ -470,7 +478,10 @@ class omr_env;
     int previous_key = -1;
     bit lenient = event_in.truncated || event_in.stale;
     bit flushed = item.recovery == 2 || (item.recovery == 1 && !keep_records);
-    if (item.latency_fuzzy) return;
+    if (item.latency_fuzzy) begin
+      model.latency_open += model.hits_at(item.n);
+      return;
+    end
     model.collect(item, hits);
     if (hits.num() > 0 && event_in.records.size() > 0) plant_hits(hits);
     if (event_in.truncated) omr_log::check(limit != 0 && event_in.count == limit, $sformatf("%s: truncated with %0d records, limit %0d", name, event_in.count, limit));
@@ -723,6 +734,7 @@ class omr_env;
   function void summary();
     int losses_allowed;
     int empties_allowed;
+    int others_allowed;
     model.resolve_all(model.now - 17);
     $display("summary: %0d crossings, %0d resets, %0d events (%0d empty, %0d coalesced), %0d records, %0d hits checked, %0d optional hits seen",
              global_crossing + 1, resets, model.events_checked, model.empty_events, model.coalesced_events, model.records_seen,
@@ -733,19 +745,26 @@ class omr_env;
              readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
 
     // UNCERTAIN OUTCOMES
-    // A hit whose entry may or may not have found room, and an empty flag the
-    // tag and FIFO bounds allowed without requiring it, are accepted unjudged,
-    // so their number is capped.
+    // A hit whose entry may or may not have found room, an empty flag the tag
+    // and FIFO bounds allowed without requiring it, and a hit left optional
+    // for another reason are accepted unjudged, so their number is capped.
+    // Hits of a crossing before a latency write whose trigger follows it may
+    // be missing by the specification, so they are counted only.
     losses_allowed = buffer_pressure ? model.hits_checked * OPEN_LOSS_PERCENT / 100 : 0;
     empties_allowed = tag_pressure ? model.events_checked * OPEN_EMPTY_PERCENT / 100 : 0;
-    $display("summary: uncertain outcomes, %0d possible losses (bound %0d, buffer pressure %0d), %0d empty flags (bound %0d, tag pressure %0d)",
-             model.lost_maybe, losses_allowed, buffer_pressure, model.empty_open, empties_allowed, tag_pressure);
+    others_allowed = model.hits_checked * OPEN_OTHER_PERCENT / 100;
+    $display("summary: uncertain outcomes, %0d possible losses (bound %0d, buffer pressure %0d), %0d empty flags (bound %0d, tag pressure %0d), %0d other optional hits (bound %0d), %0d hits across a latency write (not bound)",
+             model.lost_maybe, losses_allowed, buffer_pressure, model.empty_open, empties_allowed, tag_pressure, model.other_open, others_allowed,
+             model.latency_open);
     omr_log::check(model.lost_maybe <= losses_allowed,
                    $sformatf("uncertain outcomes: %0d possible losses against %0d hits checked, bound %0d", model.lost_maybe, model.hits_checked,
                              losses_allowed));
     omr_log::check(model.empty_open <= empties_allowed,
                    $sformatf("uncertain outcomes: %0d empty flags neither required nor forbidden against %0d events checked, bound %0d",
                              model.empty_open, model.events_checked, empties_allowed));
+    omr_log::check(model.other_open <= others_allowed,
+                   $sformatf("uncertain outcomes: %0d hits optional for other reasons against %0d hits checked, bound %0d", model.other_open,
+                             model.hits_checked, others_allowed));
     lost_flag.summary(model.events_checked, buffer_pressure);
   endfunction
 endclass
