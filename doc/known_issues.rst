@@ -118,6 +118,12 @@ Design weaknesses
   writes these fields while small hits wait beside large ones can therefore
   fail although the chip follows the specification. ``top_buffer_fill`` holds
   its hits back for a latency and 20 crossings around each such write.
+- The reference model bounds an event's close with the rule of the
+  specification (section Lanes) that at most eight blocks before a trailer wait
+  between the event builder's output register and the block FIFO. That figure
+  was read off the block FIFO's push port in ``top_dr8`` and ``top_dr1`` (at
+  most 8 seen). It has not been derived from the formatter's pipeline, and no
+  assertion checks it.
 - The lost-hit ring and its read register are not triplicated, so an upset
   there can clear or set the flag of one event (specification, section
   Lost-hit flag).
