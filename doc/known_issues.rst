@@ -9,13 +9,13 @@ Missed targets
 --------------
 
 - At 1.5 times the design rate, hits of triggered crossings are lost to
-  region overflow: 0.043 % in the region model of the full matrix and 0.031 %
-  (7 of 22,345 hits, 4,000 triggers) on the RTL chip at 8 x 8 cores (``make
-  perf``, measured before the lost-hit flag was added). The lost-hit flag now
-  marks every event that may miss such a hit, but a flagged overflow is still a
-  lost hit, so the strict reading of the target, nothing lost except flagged
-  truncations, stays missed. Nothing was lost after the regions. Only a deeper
-  region buffer would meet it.
+  region overflow: 0.043 % in the region model of the full matrix and 0.039 %
+  (13 of 33,321 hits, 6,000 triggers) on the RTL chip with the lost-hit flag
+  at 8 x 8 cores (``make perf``). The flag marks every event that may miss such
+  a hit, and in that run no event missed a hit without it, but a flagged
+  overflow is still a lost hit, so the strict reading of the target, nothing
+  lost except flagged truncations, stays missed. Nothing was lost after the
+  regions. Only a deeper region buffer would meet it.
 
 Failing tests
 -------------
@@ -184,5 +184,8 @@ Checks with reduced scope
   20,000 take about 10 core-hours at 170 clocks per second. Of the six
   segments started in this landing, four were stopped unfinished on the
   shared machine. The 8 x 8 chip was run over 20,000 triggers.
-- The RTL chip at 1.5 times the design rate was run over 4,000 of its 20,000
-  triggers, for the same reason.
+- The RTL chip at 1.5 times the design rate was run over 6,000 of its 20,000
+  triggers with the lost-hit flag, in four segments started by hand, because
+  the session that added the flag had no time for more. The one-lane run of
+  the 192 x 224 chip at 1.5 times the rate, which loads the link as the full
+  chip loads four, is in ``make perf`` but has not finished a run.
