@@ -185,7 +185,7 @@ Checks with reduced scope
   segments started in this landing, four were stopped unfinished on the
   shared machine. The 8 x 8 chip was run over 20,000 triggers.
 - The RTL chip at 1.5 times the design rate was run over 6,000 of its 20,000
-  triggers with the lost-hit flag, in four segments started by hand, because
-  the session that added the flag had no time for more. The one-lane run of
+  triggers with the lost-hit flag, in four segments started by hand. The
+  full 20,000 take about eight CPU-hours at 8 x 8 cores. The one-lane run of
   the 192 x 224 chip at 1.5 times the rate, which loads the link as the full
   chip loads four, is in ``make perf`` but has not finished a run.
