@@ -188,4 +188,5 @@ Checks with reduced scope
   triggers with the lost-hit flag, in four segments started by hand. The
   full 20,000 take about eight CPU-hours at 8 x 8 cores. The one-lane run of
   the 192 x 224 chip at 1.5 times the rate, which loads the link as the full
-  chip loads four, is in ``make perf`` but has not finished a run.
+  chip loads four, ran 120 triggers, at about 23 clocks per second, where two
+  hours would give about 500.
