@@ -114,7 +114,7 @@ this landing. The conditions and limits of every run are in
 | 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay of 126 clocks calibrated on RTL columns) |
 | 1.5 times the design rate, after the regions | only flagged truncations lost, 20,000 triggers | nothing lost: RTL chip with the lost-hit flag at 8 x 8 cores (33,321 hits, 6,000 triggers, short of 20,000) and full-size periphery (20,000 events complete, payload 67.2 %) |
 | 1.5 times the design rate, region buffers (the strict reading) | only flagged truncations lost | 0.039 % of triggered hits on the RTL chip with the lost-hit flag at 8 x 8 cores (13 of 33,321, none drain-busy, 6,000 triggers, short of 20,000); 0.043 % in the region model of the full matrix (missed) |
-| 1.5 times the design rate, lost-hit flag | every event that misses a hit flagged | 24 of 6,000 events flagged, none missing a hit without the flag (RTL chip at 8 x 8 cores) |
+| 1.5 times the design rate, lost-hit flag | every event that misses a hit flagged | 24 of 6,000 events flagged, none missing a hit without the flag (RTL chip at 8 x 8 cores); 1 of 120 flagged, none missing a hit without it, at 192 x 224 on one lane loaded to 63.2 % |
 
 The periphery runs use a model of the matrix at the column interface, with its
 column delay calibrated against RTL columns. The RTL chip is run in segments
