@@ -290,6 +290,8 @@ module tb_tbmodels;
     model.begin_crossing(800);
     model.pixel_change(800, 2, 2, 1);
     model.pixel_change(801, 2, 2, 0);
+    // The model steps expiry with time, so it judges the entry once its issue has passed.
+    model.begin_crossing(1000);
     item = trigger_for(model, 800);
     model.collect(item, hits);
     omr_log::check(hits.num() == 1 && hits[2*64+2].must, "model: entry after expiry");
