@@ -21,7 +21,8 @@ Failing tests
 -------------
 
 These tests leave more open outcomes on seed 1 than the limits of the
-verification plan allow. The model now bounds an event's close by the builder's
+verification plan allow (figures from ``make test`` with the lost-hit flag and
+the tightened model). No flag or hit in them disagreed with the model. The model now bounds an event's close by the builder's
 beats and by the block FIFO, which holds under a backlogged lane, but the
 stimulus of the first three keeps the tag pool or the event-order FIFO at its
 threshold with a trigger in every crossing. Each such decision then falls
@@ -36,17 +37,18 @@ lanes are.
   clocks or so while the beats of the builder account for 20.
 - Test ``top_ecr_tags``: 29 of 29 empty flags open, against a limit of 6 for
   124 events. They fall while the first events still close every 30 clocks,
-  before the block FIFO fills.
-- Test ``top_dr8``: 218 of 238 empty flags open, against a limit of 22 for
+  before the block FIFO fills. Its 17 possible losses, within their limit,
+  leave 13 lost flags open against a limit of 6.
+- Test ``top_dr8``: 224 of 238 empty flags open, against a limit of 22 for
   452 events. For most coalesced events the model proves 54 or 55 waiting
   descriptors where 56 are needed, and for the empty ones 31 open tags where
   32 are. Up to eight blocks may wait between the builder and the block FIFO,
   and with one lane each of them moves the bound by about 16 clocks.
-- Test ``top_dr1``: 627 possible losses against a limit of 34 for 3,434 hits
-  checked (11 certain). The output falls behind by over 250 crossings, and a
+- Test ``top_dr1``: 643 possible losses against a limit of 35 for 3,551 hits
+  checked, which leave 116 of 280 lost flags open against a limit of 14. The output falls behind by over 250 crossings, and a
   triggered entry is read out up to the 256 blocks of the block FIFO before a
-  lane shows its trailer, which is the latest release the ports allow. Its 14
-  empty flags are within the limit of 14 now that the test declares tag
+  lane shows its trailer, which is the latest release the ports allow. Its 12
+  open empty flags are within the limit of 14 now that the test declares tag
   pressure.
 
 Features not yet built

@@ -427,13 +427,13 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - Measured
    * - lines of RTL with every point hit
      - 90 %
-     - 95 % (779 of 813)
+     - 95 % (793 of 827)
    * - branches of RTL
      - 90 %
-     - 99 % (722 of 726)
+     - 99 % (741 of 745)
    * - cover points
      - all
-     - 32 of 32
+     - 36 of 36
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.

@@ -121,7 +121,7 @@ column delay calibrated against RTL columns. The RTL chip is run in segments
 with their own seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
-point hit, and all 32 cover points (goal 90 %, 90 % and all). The 192 x 224
+point hit, and all 36 cover points (goal 90 %, 90 % and all). The 192 x 224
 matrix is reached by a short run of four triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
