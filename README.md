@@ -130,10 +130,11 @@ A core is 83,866 cells, 6.6 % of its 400 x 400 um footprint, and hold at the
 fast corner fails by 19 ps into the block-FIFO macro before clock-tree
 synthesis.
 
-`make pnr` laid out eight of its nine macros in this landing, each with every
-net routed, no DRC violation, no negative setup slack at the slow corner and
-no negative hold slack at the fast corner (table in `doc/performance.rst`).
-The trigger manager and the core were not finished, so the periphery and the
-matrix have not been laid out, and the block is not yet a release. Known
-issues, including everything not yet built or measured, are listed in
-`doc/known_issues.rst`.
+`make pnr` has not been run on the RTL with the lost-hit flag. Before the
+flag it laid out eight of its nine macros, each with every net routed, no DRC
+violation, no negative setup slack at the slow corner and no negative hold
+slack at the fast corner (table in `doc/performance.rst`), but the flag
+changes the pixel region, the core, the column and the periphery, so those
+results do not count, and the periphery and the matrix have never been laid
+out. The block is therefore not yet a release. Known issues, including
+everything not yet built or measured, are listed in `doc/known_issues.rst`.
