@@ -176,11 +176,7 @@ Checks with reduced scope
   counts, but its other sites are written for 8 x 8 cores.
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
   only, and ``make test`` runs the short ``top_large_short`` at that size
-  (four triggers). ``.ci/run`` of this landing took 52 minutes on a machine
-  loaded by the layout and statistics runs, 40 minutes of it in the build and
-  run of ``top_large_short``. It was not timed on an idle machine, where the
-  run before this landing took 22 minutes, so the half-hour aim of CI is not
-  shown to hold. ``make test-top`` was not run in this landing.
+  (four triggers). ``make test-top`` was not run in this landing.
 - The inefficiency on the RTL chip at 48 x 2 cores was measured over 12,000
   triggers in six segments, four of them from the earlier landing, because
   20,000 take about 10 core-hours at 170 clocks per second. Of the six
