@@ -58,7 +58,6 @@ class omr_lost_flag;
   int open_config;
   int held_hits;  // possible losses that an event without the flag must hold
   lost_pred_e judged[int];  // by crossing, latest event
-  bit flag_seen[int];
 
   function new(omr_model model_in);
     model = model_in;
@@ -69,7 +68,6 @@ class omr_lost_flag;
     close_run();
     enable_writes.delete();
     judged.delete();
-    flag_seen.delete();
   endfunction
 
   function void pixel_written(int data, int d);
@@ -199,7 +197,6 @@ class omr_lost_flag;
     lost_pred_e pred = predict(item);
     if (event_in.lost) flagged++;
     judged[item.n] = pred;
-    flag_seen[item.n] = event_in.lost;
     if (event_in.coalesced) join_run(item, event_in, pred, name);
     else begin
       close_run();
@@ -261,10 +258,6 @@ class omr_lost_flag;
                                                name, hit.row, hit.col, hit.m));
       end
     end
-  endfunction
-
-  function lost_pred_e prediction_at(int n);
-    return judged.exists(n) ? judged[n] : LOST_OPEN_CONFIG;
   endfunction
 
   function void summary(int events_checked, bit buffer_pressure);
