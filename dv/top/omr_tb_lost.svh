@@ -247,9 +247,8 @@ class omr_lost_flag;
     if (item.latency_fuzzy || item.fuzzy || !model.entries_at.exists(item.n)) return;
     foreach (model.entries_at[item.n][i]) begin
       omr_entry entry = model.entries_at[item.n][i];
-      int expiry_lb = entry.m + EXPIRY_MARGIN + model.latency_min_since(entry.m) - 2;
       if (entry.alloc != 2 || !entry.triggered || entry.trig_l1id != item.l1id || entry.assoc == 1) continue;
-      if (item.issue_ub / PHASES >= expiry_lb) continue;
+      if (item.issue_ub > model.expiry_launch(entry.m, 0)) continue;
       foreach (entry.hits[j]) begin
         omr_hit hit = entry.hits[j];
         if (hit.moved != 0 || hit.fuzzy) continue;
