@@ -58,18 +58,20 @@ export ADDER_MAP_FILE :=
 
 # MACROS AND CORNERS
 # A hardened unit enters its parent through the abstract and the timing
-# models of both corners that the flow wrote for it.
-OMR_MACRO_RESULTS = $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base)
+# models of both corners that the flow wrote for it. syn/pnr.sh names the
+# work folder of each macro's run in OMR_HOME_<unit>.
+$(foreach unit,$(OMR_MACROS),$(if $(OMR_HOME_$(unit)),,$(error OMR_HOME_$(unit) names no run of $(unit))))
+OMR_MACRO_RESULTS = $(foreach unit,$(OMR_MACROS),$(OMR_HOME_$(unit))/results/asap7/omr_$(unit)/base)
 export OMR_MACRO_CELLS = $(foreach unit,$(OMR_MACROS),omr_$(unit))
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-  $(foreach unit,$(OMR_MACROS),$(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit).lef)
+  $(foreach unit,$(OMR_MACROS),$(OMR_HOME_$(unit))/results/asap7/omr_$(unit)/base/omr_$(unit).lef)
 export ADDITIONAL_GDS = $(foreach dir,$(OMR_MACRO_RESULTS),$(dir)/6_final.gds)
 # Synthesis black-boxes a hardened unit from its RTL, not from its Liberty
 # model, which has no parameters for the instance to set.
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export SYNTH_BLACKBOXES += $(OMR_MACRO_CELLS)
 OMR_MACRO_LIBS = $(foreach unit,$(OMR_MACROS),\
-  $(WORK_HOME)/results/asap7/omr_$(unit)/base/omr_$(unit)_$(1).lib)
+  $(OMR_HOME_$(unit))/results/asap7/omr_$(unit)/base/omr_$(unit)_$(1).lib)
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call OMR_MACRO_LIBS,WC)
@@ -109,6 +111,6 @@ export GLOBAL_PLACEMENT_ARGS = -init_density_penalty 0.001
 endif
 
 # TIMING REPAIR
-export PRE_CTS_TCL = $(OMR_ROOT)/syn/repair_buffers.tcl
+export PRE_CTS_TCL = $(OMR_ROOT)/syn/cts_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(OMR_ROOT)/syn/repair_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(OMR_ROOT)/syn/signoff_report.tcl

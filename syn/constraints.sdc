@@ -13,8 +13,12 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # RESET
 # rst_ni is asserted asynchronously and released through a synchronizer
-# inside every unit. Before placement the reset nets are not buffered, so
-# their recovery and removal checks are left to the placed design.
+# inside every unit, so the port itself is a false path. Before clock-tree
+# synthesis the reset nets are not buffered and the clock is ideal, so the
+# asynchronous pins of the flops are left out until then; the hook of make
+# pnr at clock-tree synthesis (syn/cts_hook.tcl) removes that exception, and
+# recovery and removal from each synchronizer to its flops are timed from
+# there on at both corners.
 set_false_path -from [get_ports rst_ni]
 set_false_path -to [all_registers -async_pins]
 
@@ -25,9 +29,17 @@ set_false_path -to [all_registers -async_pins]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set io_max [expr {0.4 * $period}]
 
-# The fastest launch is a flop's clock-to-output time at the fast corner
-# (about 30 ps), and a receiving flop needs no hold time beyond its own.
-set input_min 30
+# The earliest arrival at an input is a neighbour's flop, whose clock has
+# passed the parent's tree and a tree inside the neighbour like this unit's
+# own. The input budget is therefore the smallest clock insertion delay of a
+# hardened unit at the fast corner, taken as 40 ps, plus a flop's
+# clock-to-output time at that corner (about 30 ps). A budget of 30 ps alone
+# would lie inside the unit's own insertion delay and buffer nearly every
+# input bit for hold. The parent times the real paths through the macro
+# models with its own clock tree and repairs any hold left there. A
+# receiving flop needs no hold time beyond its own.
+set parent_insertion_min 40
+set input_min [expr {30 + $parent_insertion_min}]
 set output_min 0
 
 set_input_delay -max $io_max -clock clk $data_inputs

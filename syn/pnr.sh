@@ -1,54 +1,81 @@
 #!/usr/bin/env bash
 # Hierarchical layout with the scripts of the flow, one unit per run, bottom-up.
+# Each run lives in PNR_CACHE/omr_UNIT/KEY, where KEY (scripts/pnr_key.py)
+# hashes the unit's RTL, the configuration, SDC and layout scripts, the tool
+# versions and the keys of the macros it places. A run whose key has finished
+# is used again instead of being repeated, and an unfinished one resumes at
+# the flow's last finished stage. Nothing of the layout enters the work tree.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-export OMR_PNR_BUILD=${PNR_BUILD:-$root/build/pnr}
 export OMR_ROOT=$root
+export PNR_CACHE=${PNR_CACHE:-${XDG_CACHE_HOME:-${HOME:-/tmp}/.cache}/oman-roc/pnr}
 export TMPDIR=/tmp
-export NUM_CORES=${PNR_CORES:-2}
-jobs=${PNR_JOBS:-3}
+# The critical chain (pixel region, core, matrix) takes PNR_CORES threads,
+# and the periphery's macros run PNR_JOBS at a time with two threads each.
+export chain_cores=${PNR_CORES:-4}
+jobs=${PNR_JOBS:-2}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr: FLOW_HOME does not hold the flow scripts"
   exit 1
 fi
-mkdir -p "$OMR_PNR_BUILD"
+mkdir -p "$PNR_CACHE"
+echo "pnr: runs in $PNR_CACHE"
 
-flow() {
-  make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk" \
-    WORK_HOME="$OMR_PNR_BUILD" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 "$@"
-}
-
-# harden UNIT TARGET: one run of the flow, its log beside the build
+# harden UNIT TARGET CORES: one run of the flow, its log in its work folder
 harden() {
-  local unit=$1 target=$2
-  echo "pnr $unit: started $(date +%T)"
-  if flow OMR_UNIT="$unit" "$target" >"$OMR_PNR_BUILD/$unit.log" 2>&1 &&
-    { [ "$target" != generate_abstract ] || flow OMR_UNIT="$unit" run \
-      RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract \
-      >>"$OMR_PNR_BUILD/$unit.log" 2>&1; }; then
-    echo "pnr $unit: done $(date +%T)"
+  local unit=$1 target=$2 cores=$3 key home macro macro_key vars=()
+  key=$(python3 "$OMR_ROOT/scripts/pnr_key.py" "$unit") || {
+    echo "pnr $unit: FAILED (no key)"
+    return 1
+  }
+  home=$PNR_CACHE/omr_$unit/$key
+  if [ -f "$home/finished" ]; then
+    echo "pnr $unit: run $key finished earlier, used again"
+    return 0
+  fi
+  for macro in $(python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit" | awk '$1 == "macro" { print $2 }'); do
+    macro_key=$(python3 "$OMR_ROOT/scripts/pnr_key.py" "$macro")
+    if [ ! -f "$PNR_CACHE/omr_$macro/$macro_key/finished" ]; then
+      echo "pnr $unit: FAILED (macro $macro has no finished run $macro_key)"
+      return 1
+    fi
+    vars+=("OMR_HOME_$macro=$PNR_CACHE/omr_$macro/$macro_key")
+  done
+  mkdir -p "$home"
+  python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit" >"$home/inputs.txt"
+  echo "pnr $unit: run $key started $(date +%T) with $cores threads"
+  local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk"
+    WORK_HOME="$home" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 OMR_UNIT="$unit" NUM_CORES="$cores" "${vars[@]}")
+  if "${flow[@]}" "$target" >>"$home/flow.log" 2>&1 &&
+    { [ "$target" != generate_abstract ] || "${flow[@]}" run \
+      RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract >>"$home/flow.log" 2>&1; }; then
+    touch "$home/finished"
+    echo "pnr $unit: run $key finished $(date +%T)"
   else
-    tail -n 20 "$OMR_PNR_BUILD/$unit.log"
-    echo "pnr $unit: FAILED"
+    tail -n 20 "$home/flow.log"
+    echo "pnr $unit: FAILED $(date +%T), log $home/flow.log"
     return 1
   fi
 }
-export -f flow
 export -f harden
 
-# MACROS
-# A detailed route of a few thousand cells peaks at 2 to 6 GB, so three run at
-# once to stay clear of the memory of the machine.
-printf '%s\n' pixel_region eoc_fifo merge_node trigger_manager global_regs event_builder \
-  formatter lanes loss_sum | xargs -P "$jobs" -I {} bash -c 'harden {} generate_abstract'
+# CRITICAL CHAIN
+# The pixel region, the core that places 16 of them and the matrix that
+# places 64 cores run one after the other.
+{ harden pixel_region generate_abstract "$chain_cores" &&
+  harden core generate_abstract "$chain_cores" &&
+  harden matrix finish "$chain_cores"; } &
+chain=$!
 
-# LEVELS THAT PLACE THEM
-harden core generate_abstract && harden matrix finish &
-matrix=$!
-harden periphery finish
+# PERIPHERY
+# The macros run beside the chain, the largest first; a detailed route of a
+# few thousand cells peaks at 2 to 6 GB. The periphery places them all.
+printf '%s\n' trigger_manager eoc_fifo global_regs event_builder formatter merge_node lanes \
+  loss_sum | xargs -P "$jobs" -I {} bash -c 'harden {} generate_abstract 2'
+harden periphery finish "$chain_cores"
 status=$?
-wait $matrix || status=1
+wait $chain || status=1
 
-python3 "$root/scripts/pnr_report.py" "$OMR_PNR_BUILD" || status=1
+python3 "$root/scripts/pnr_report.py" || status=1
 exit $status

@@ -1,7 +1,7 @@
-# Hold repair at the ports of a small unit needs more buffers than the flow's
-# default of a fifth of the cells. Every data input of a unit is budgeted an
-# arrival of 30 ps, which is well inside the unit's own clock insertion delay,
-# so most input bits of a merge node or FIFO take one or two hold buffers.
+# Hold repair may need more buffers than the flow's default limit of a fifth
+# of a unit's cells: the routed wires of a small unit's ports and its reset
+# removal paths are repaired here too. The limit is raised so that the repair
+# is never cut short; the buffers it inserts are counted in the layout report.
 rename repair_timing_helper flow_repair_timing_helper
 proc repair_timing_helper { args } {
   flow_repair_timing_helper {*}$args -max_buffer_percent 100

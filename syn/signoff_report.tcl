@@ -34,4 +34,33 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# RESET RECOVERY AND REMOVAL
+# The asynchronous pins of the flops are timed after clock-tree synthesis
+# (syn/cts_hook.tcl). A level without a timed path to them has no line, which
+# the report reads as missing.
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    if { [catch {
+      set ends [find_timing_paths -to $async_pins -path_delay $min_max -scenes $corner \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      if { [llength $ends] == 0 } {
+        error "no timed path to an asynchronous pin"
+      }
+      set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
+      set total 0.0
+      foreach end $ends {
+        set slack [sta::time_sta_ui [$end slack]]
+        if { $slack < 0 } {
+          set total [expr { $total + $slack }]
+        }
+      }
+      puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+      puts $report [format "endpoints %s %s %d" $corner $check [llength $ends]]
+    } message] } {
+      puts "signoff_report: $corner $check: $message"
+    }
+  }
+}
 close $report

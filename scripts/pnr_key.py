@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Key of one make pnr run: python3 scripts/pnr_key.py [--list] UNIT
+
+The key is a SHA-256 over everything that shapes the layout of the unit: the
+RTL files its hierarchy reads (found by following omr_ names from its top
+module), the include files, the configuration, SDC and layout scripts of
+syn/, the versions of the flow's tools, and the keys of the macros the unit
+places. --list prints the inputs instead of the key."""
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+# The report script (signoff_report.tcl) only reads a finished run and is left
+# out, so that a report can be taken again without a new layout.
+UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
+         "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
+LAYOUT_FILES = ["syn/config.mk", "syn/constraints.sdc", "syn/keep_units.tcl",
+                "syn/place_macros.tcl", "syn/place_pins.tcl", "syn/repair_buffers.tcl",
+                "syn/cts_hook.tcl", "syn/abstract.tcl", "scripts/flatten_list.sh"]
+
+
+def run(command):
+    return subprocess.run(command, capture_output=True, text=True, check=True).stdout
+
+
+def macros_of(unit):
+    """Units that syn/config.mk hardens first and places in UNIT."""
+    makefile = f"include {ROOT}/syn/config.mk\nprint:\n\t@echo $(OMR_MACROS)\n"
+    # OMR_HOME_<unit> is set to a placeholder only so that the check of
+    # syn/config.mk passes while the list is printed.
+    homes = [f"OMR_HOME_{u}=-" for u in UNITS]
+    text = subprocess.run(["make", "--no-print-directory", "-s", "-f", "-", f"OMR_UNIT={unit}",
+                           f"OMR_ROOT={ROOT}", "OMR_PNR=1", *homes, "print"],
+                          input=makefile, capture_output=True, text=True, check=True)
+    return text.stdout.split()
+
+
+def rtl_files(unit):
+    """RTL files read by the hierarchy under omr_UNIT."""
+    files = [line for line in run([str(ROOT / "scripts/flatten_list.sh"),
+                                   str(ROOT / "rtl/omr_top.f")]).split()
+             if not line.startswith("+")]
+    defines, uses = {}, {}
+    for name in files:
+        text = re.sub(r"/\*.*?\*/", "", pathlib.Path(name).read_text(), flags=re.S)
+        text = re.sub(r"//.*", "", text)
+        for kind_name in re.findall(r"^\s*(?:module|package|interface)\s+(\w+)", text, re.M):
+            defines[kind_name] = name
+        uses[name] = set(re.findall(r"\bomr_\w+", text))
+    todo, seen = [f"omr_{unit}"], set()
+    if todo[0] not in defines:
+        raise SystemExit(f"pnr_key: no module omr_{unit} in the RTL")
+    while todo:
+        name = defines.get(todo.pop())
+        if name is None or name in seen:
+            continue
+        seen.add(name)
+        todo.extend(uses[name])
+    return sorted(seen) + sorted(str(p) for p in (ROOT / "rtl/include").glob("*"))
+
+
+def inputs(unit):
+    lines = []
+    for name in rtl_files(unit) + [str(ROOT / f) for f in LAYOUT_FILES]:
+        digest = hashlib.sha256(pathlib.Path(name).read_bytes()).hexdigest()
+        lines.append(f"{digest} {pathlib.Path(name).relative_to(ROOT)}")
+    for tool in (["openroad", "-version"], ["yosys", "-V"]):
+        lines.append(f"tool {run(tool).strip()}")
+    lines.append(f"unit {unit}")
+    for macro in macros_of(unit):
+        lines.append(f"macro {macro} {key(macro)}")
+    return lines
+
+
+def key(unit):
+    return hashlib.sha256("\n".join(inputs(unit)).encode()).hexdigest()[:16]
+
+
+if __name__ == "__main__":
+    if len(sys.argv) == 3 and sys.argv[1] == "--list":
+        print("\n".join(inputs(sys.argv[2])))
+    elif len(sys.argv) == 2:
+        print(key(sys.argv[1]))
+    else:
+        raise SystemExit(__doc__)
