@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
-"""Table of the layout runs of make pnr: python3 scripts/pnr_report.py BUILD [UNIT ...]"""
+"""Table of the layout runs of make pnr: python3 scripts/pnr_report.py [UNIT ...]
+
+Reads each unit's run from PNR_CACHE under the key of this checkout's sources."""
 import json
+import os
 import pathlib
 import re
+import subprocess
 import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
          "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
-CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
+CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"),
+                 ("WC", "recovery"), ("WC", "removal"), ("BC", "recovery"), ("BC", "removal")]
+HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 
 
 class Missing(Exception):
@@ -24,10 +32,23 @@ def metric(path, key):
     return value
 
 
-def read_unit(build, unit):
-    logs = build / "logs/asap7" / f"omr_{unit}" / "base"
-    reports = build / "reports/asap7" / f"omr_{unit}" / "base"
-    row = {"unit": unit}
+def cache():
+    default = pathlib.Path(os.environ.get("XDG_CACHE_HOME") or
+                           pathlib.Path(os.environ.get("HOME", "/tmp")) / ".cache")
+    return pathlib.Path(os.environ.get("PNR_CACHE") or default / "oman-roc/pnr")
+
+
+def read_unit(unit):
+    key = subprocess.run([sys.executable, str(ROOT / "scripts/pnr_key.py"), unit],
+                         capture_output=True, text=True)
+    if key.returncode != 0 or not key.stdout.strip():
+        raise Missing(f"no key: {key.stderr.strip()}")
+    home = cache() / f"omr_{unit}" / key.stdout.strip()
+    if not (home / "finished").exists():
+        raise Missing(f"run {key.stdout.strip()} has not finished")
+    logs = home / "logs/asap7" / f"omr_{unit}" / "base"
+    reports = home / "reports/asap7" / f"omr_{unit}" / "base"
+    row = {"unit": unit, "key": key.stdout.strip()}
 
     # ROUTING AND SLACK
     signoff = reports / "6_signoff.rpt"
@@ -40,6 +61,8 @@ def read_unit(build, unit):
             row["routed"], row["nets"] = int(words[2]), int(words[4])
         elif len(words) == 7 and words[0] == "slack":
             slack[(words[1], words[2])] = (float(words[4]), float(words[6]))
+        elif len(words) == 4 and words[0] == "endpoints":
+            row.setdefault("endpoints", {})[(words[1], words[2])] = int(words[3])
         else:
             raise Missing(f"unparsed line in {signoff.name}: {line!r}")
     if "nets" not in row:
@@ -56,6 +79,16 @@ def read_unit(build, unit):
     row["macros"] = int(metric(final, "finish__design__instance__count__macros"))
     row["area"] = metric(final, "finish__design__instance__area")
     row["utilization"] = metric(final, "finish__design__instance__utilization")
+
+    # HOLD BUFFERS
+    # Hold repair runs after clock-tree synthesis and again after global routing.
+    row["hold_buffers"] = 0
+    for stage in ("4_1_cts.log", "5_1_grt.log"):
+        try:
+            text = (logs / stage).read_text(errors="replace")
+        except OSError as error:
+            raise Missing(f"{stage}: {error}")
+        row["hold_buffers"] += sum(int(count) for count in HOLD_BUFFERS.findall(text))
 
     # RUN TIME AND MEMORY
     seconds, peak = 0.0, 0
@@ -79,19 +112,21 @@ def read_unit(build, unit):
 def passes(row):
     slack = row["slack"]
     return (row["routed"] == row["nets"] and row["drc"] == 0
-            and slack[("WC", "setup")][0] >= 0 and slack[("BC", "hold")][0] >= 0)
+            and slack[("WC", "setup")][0] >= 0 and slack[("BC", "hold")][0] >= 0
+            and slack[("WC", "recovery")][0] >= 0 and slack[("BC", "removal")][0] >= 0)
 
 
 def main():
-    build = pathlib.Path(sys.argv[1])
-    units = sys.argv[2:] or UNITS
+    units = sys.argv[1:] or UNITS
     status = 0
-    header = ("unit", "cells", "macros", "area um2", "util %", "routed", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold", "min", "GB", "sign-off")
+    print(f"runs read from {cache()}, each under the key of this checkout")
+    header = ("unit", "key", "cells", "hold buffers", "macros", "area um2", "util %", "routed",
+              "DRC", *(f"{corner} {check}" for corner, check in CORNER_CHECKS), "min", "GB",
+              "sign-off")
     print(" | ".join(header))
     for unit in units:
         try:
-            row = read_unit(build, unit)
+            row = read_unit(unit)
         except Missing as error:
             print(f"{unit} | MISSING: {error}")
             status = 1
@@ -100,7 +135,8 @@ def main():
         status |= verdict != "PASS"
         slacks = [f"{row['slack'][check][0]:.0f} ({row['slack'][check][1]:.0f})"
                   for check in CORNER_CHECKS]
-        print(" | ".join([unit, str(row["cells"]), str(row["macros"]), f"{row['area']:.0f}",
+        print(" | ".join([unit, row["key"], str(row["cells"]), str(row["hold_buffers"]),
+                          str(row["macros"]), f"{row['area']:.0f}",
                           f"{100 * row['utilization']:.1f}",
                           f"{row['routed']}/{row['nets']}", str(row["drc"]), *slacks,
                           f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}", verdict]))
