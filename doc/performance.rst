@@ -727,22 +727,41 @@ Notes on the set-up:
   end on the front ends inside each core's footprint. The matrix run removes
   them from its top after reading the RTL, so they stay pins of the core
   macros and are not routed to the matrix edge.
-- Every data input of a unit has a minimum arrival of 30 ps, which is inside
-  the unit's own clock insertion delay. Hold repair therefore buffers most
-  input bits of the small units, and the flow's limit of one buffer per five
-  cells is raised. This roughly doubles a merge node (963 logic cells, 746
-  hold buffers). The parent times the same paths again through the macro
-  models, with the real arrival from its own clock tree.
+- Every data input of a unit has a minimum arrival of 70 ps, a flop's
+  clock-to-output time at the fast corner (30 ps) after a clock insertion
+  delay of 40 ps, taken as the smallest a neighbouring unit's flops see. The
+  earlier budget of 30 ps alone lay inside the unit's own insertion delay, so
+  hold repair buffered most input bits of the small units (963 logic cells
+  and 746 hold buffers in a merge node). The parent times the same paths
+  again through the macro models, with the real arrival from its own clock
+  tree, and repairs any hold left there.
+- Before clock-tree synthesis the asynchronous pins of the flops are not
+  timed, because the reset nets are not yet buffered. The flow's hook at
+  clock-tree synthesis removes that exception, so recovery and removal from
+  each unit's reset synchronizer to its flops are repaired and reported at
+  both corners. Only the reset port stays a false path.
 - The end-of-column FIFO takes its column as a static input, so one hardened
   FIFO serves all 56 columns.
 - The core, the matrix and the periphery hold about 1 % of standard cells.
   Their global placement runs without the timing- and routability-driven
   modes and with a higher starting density penalty, because the core's cells
   did not spread beyond 58 % overflow otherwise.
-- ``make pnr`` runs three macros at a time. Eight detailed routes side by side
-  ran the machine out of memory.
-- ``scripts/pnr_report.py`` reads the reports of each run: routed nets and the
-  slack of each corner from a report written at the end of the run, the DRC
+- ``make pnr`` starts the critical chain first (pixel region, core, matrix,
+  one after the other with four threads) and lays out the periphery's
+  macros beside it, two at a time with two threads each, then the periphery
+  with four. Eight detailed routes side by side once ran the machine out of
+  memory.
+- Each run lives in a cache outside the work tree (``PNR_CACHE``, by default
+  under the user's cache folder), in a folder named by a key. The key is a
+  hash of the unit's RTL files, the configuration, SDC and layout scripts,
+  the tool versions and the keys of the macros it places
+  (``scripts/pnr_key.py``). A run whose key has finished is used again, and an
+  unfinished one resumes at its last finished stage. Nothing of the layout is
+  committed.
+- ``scripts/pnr_report.py`` reads the run of each unit under the key of the
+  checkout: routed nets, the slack of each corner for setup, hold, recovery
+  and removal from a report written at the end of the run, the hold buffers
+  from the logs of clock-tree synthesis and global routing, the DRC
   count, cells, area and utilization from the flow's metrics, and run time and
   peak memory from the stage logs. A missing report, a missing line or a line
   it cannot parse fails the unit.
