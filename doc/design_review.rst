@@ -7,11 +7,16 @@ added cases R2-1 to R2-5. The plan for protecting the token path against upsets
 was reviewed the same way before its RTL, by a reviewer who saw the
 requirements, the specification and the plan, and added cases R3-1 to R3-10.
 The lost-hit flag was reviewed before its RTL by a reviewer who had no part in
-it and read the requirements, the plan and the specification, which added
-cases LF-1 to LF-5.
-Faults found later, during design and test, are added as D rows. Each row gives the failing case, its severity, the
-fix now in the design and the test or run that covers it. A covering test that
-is not yet built, or that fails, also stands in the known-issues list.
+it and read the requirements, the plan and the specification, which added cases
+LF-1 to LF-5.
+Faults found later, during design and test, are added as D rows. Each row gives
+the failing case, its severity, the fix now in the design and the test or run
+that covers it. A named test runs in ``make test``, and a named run is one of
+``make perf``, ``make synth`` or ``make gate`` with its figures in the
+performance note or the verification plan, unless the row says otherwise. A
+covering test that is not yet built, or that fails, also stands in the
+known-issues list, and so does any part of a finding that no test or run
+covers.
 
 .. list-table::
    :header-rows: 1
@@ -31,8 +36,10 @@ is not yet built, or that fails, also stands in the known-issues list.
      - The head injects a token no earlier than ``TOKEN_DELAY`` clocks after
        the broadcast, longer than the match latency. Each core asserts that no
        entry takes tag T after it passed token T.
-     - ``core_readout`` assertion ``a_no_match_after_token`` in every test that
-       builds the matrix, ``column``, ``top_dr1``
+     - ``omr_core_readout`` assertion ``a_no_match_after_token`` in every test
+       that builds the matrix, ``column`` and ``formal_sva_column_head`` (no
+       token before ``TOKEN_DELAY``), ``top_dr1`` (hits in the top core row, a
+       trigger in every crossing, failing its open-outcome limits)
    * - DR-2
      - A large hit at crossing t and a small one beside it at t+1. The small
        hit ends first, while the large hit's ToT is not yet written, so a rule
@@ -93,7 +100,8 @@ is not yet built, or that fails, also stands in the known-issues list.
      - Run entries (first L1ID, first BCID, count) with every expanded event
        flagged. ECR and BCR close the open run.
      - ``trigger_manager`` (ECR and BCR with the FIFO full, all tags in
-       flight), ``top_dr8``, ``top_ecr_tags``
+       flight), ``top_dr8`` and ``top_ecr_tags`` (both failing their
+       open-outcome limits)
    * - DR-9
      - An upset in a column-head pointer skips a token, or a triggered entry
        sticks at counting. The event builder waits forever and every later
@@ -103,15 +111,24 @@ is not yet built, or that fails, also stands in the known-issues list.
        an entry flagged stale after ``STALE_WAIT`` crossings. A watchdog flags
        an event that does not close.
      - ``column`` (upsets in head pointers and token state, stale read),
-       ``trigger_manager`` and ``cmd_decoder`` (upsets), ``event_builder``
-       (watchdog)
+       ``pixel_region`` (stale read of a counting entry), ``trigger_manager``
+       and ``cmd_decoder`` (upsets), ``event_builder`` (watchdog),
+       ``top_seu`` (head pointers, tag queue and delay line),
+       ``top_watchdog``. No top-level test holds a discriminator high past
+       ``STALE_WAIT``, and the core token state is flipped in unit tests
+       only (known issues).
    * - DR-10
      - A 64 x 64 matrix carries 1/42 of the chip's data, so link load, latency
        and the 1.5 times load would pass there untested.
      - target unmeasured
-     - These targets run on the full-size periphery with a matrix model at the
-       column interface.
-     - ``make perf`` (``tb_perf_link``), not in CI
+     - Link, latency and 1.5x targets run on the full-size periphery with a
+       matrix model at the column interface, calibrated against the RTL
+       columns. Region targets run on RTL regions and on the RTL chip.
+     - ``make perf``, not in CI: ``tb_perf_link`` at full size, calibrated by
+       ``tb_perf_top`` at 8 x 8 and 48 x 2 cores, ``tb_perf_region`` and
+       ``tb_perf_buffer``. At 192 x 224 only the short one-lane run at 1.5
+       times the rate was made, so the region targets have no cross-check
+       there at the design point (known issues).
    * - R2-1
      - Association by index after the earlier entry was released and its slot
        reused: a small hit moves into an unrelated later crossing.
@@ -135,9 +152,11 @@ is not yet built, or that fails, also stands in the known-issues list.
      - upset unprotected
      - Each copy is a module kept through synthesis. ``make elab`` counts the
        copies after optimisation.
-     - ``make elab`` (copies counted after flattening and optimisation),
+     - ``make elab`` (copies counted after flattening and optimisation, in
+       CI), ``make synth`` (three copies of every group in each netlist),
        ``make gate`` (``gate_upset`` flips one copy of every group in the
-       periphery netlist)
+       periphery netlist, last run on a netlist from before the lost-hit
+       flag, see known issues)
    * - R2-4
      - The expiry sweep moves one stamp per clock while regions look once per
        crossing, so swept stamps are missed and stale hits take a later tag.
@@ -179,7 +198,9 @@ is not yet built, or that fails, also stands in the known-issues list.
      - data corruption
      - The descriptor copy is part of the builder's triplicated control state,
        and the release pulse and released tag are triplicated too.
-     - ``token_upset`` (release register flips), ``top_seu``
+     - ``event_builder`` (flips in every copy of the control state, which
+       holds the descriptor tag), ``token_upset`` (release register flips),
+       ``top_seu``
    * - R3-4
      - A SEC-DED decoder on the column stage drops a double-error word by
        pulling valid low, which adds a path across two cores and breaks the
@@ -187,7 +208,9 @@ is not yet built, or that fails, also stands in the known-issues list.
      - timing, protocol
      - The token path is triplicated instead. Valid and ready stay flop outputs
        behind one vote.
-     - ``column``, ``token_upset``, ``make lint`` (whole top at 2 x 2 cores)
+     - ``column`` and ``token_upset`` (valid held until ready asserted at
+       every stage, under upsets), and ``make lint`` in CI (whole top at
+       2 x 2 cores)
    * - R3-5
      - A correction reported by a read-port decoder on every clock a corrected
        word waits makes ``SEU_LOGIC`` count one upset hundreds of times.
@@ -255,7 +278,9 @@ is not yet built, or that fails, also stands in the known-issues list.
      - The trailer count is 16 bits. The largest matrix gives at most 43,008
        records per event, so every event fits.
      - ``event_builder`` (4100 and 43,008 records, limits N-1, N and N+1),
-       ``formatter``, ``top_event_limit``, ``top_large_event``
+       ``formatter`` (one event of 43,008 records), ``top_event_limit``
+       (600 records). ``top_large_event`` (4500 records at 192 x 224) runs
+       in ``make test-top`` only.
    * - D-3
      - After one lost root token the next root token closes the open event
        whatever its tag, so every later event holds the hits of the event
@@ -295,8 +320,10 @@ is not yet built, or that fails, also stands in the known-issues list.
        top-level test, and the 1.5x figures of the regions come from the RTL
        chip, with one run at 192 x 224 on one lane, which loads the link as
        the full chip loads four.
-     - ``top_buffer_fill`` and the flag check in every top-level test; the
-       1.5x runs of ``make perf`` on the RTL chip (performance notes)
+     - ``top_buffer_fill`` and the flag check in every top-level test.
+       ``make perf`` runs ``raised_8x8`` (6,000 of its 20,000 triggers) and
+       ``one_lane_24x28`` (120 of its 300 triggers) on the RTL chip with the
+       flag check, both short of their counts (known issues).
    * - LF-4
      - The flag makes a region overflow visible but does not turn it into a
        truncation, so claiming the 1.5x clause met because losses are flagged
@@ -304,11 +331,13 @@ is not yet built, or that fails, also stands in the known-issues list.
      - target claimed by reading
      - The strict reading stays a missed target with its measured figure, and
        the flag is reported as what it is.
-     - known-issues entry with the region overflow at 1.5 times the rate
+     - known-issues entry with the region overflow at 1.5 times the rate,
+       measured by ``make perf`` (``tb_perf_buffer`` and ``raised_8x8``)
    * - LF-5
      - An upset of one ring bit, or of the loss bit in a region, core, column
        or edge register, can clear the flag of an event that misses a hit.
      - incomplete event without flag, rare
      - Accepted, because the bit is data and not triplicated. The
        specification states it.
-     - none, stated in the specification (section Lost-hit flag)
+     - No test or run. The case is accepted and stated in the specification
+       (section Lost-hit flag) and in the known issues.

@@ -99,6 +99,11 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
+- ``gate_upset`` last ran on a periphery netlist from before the lost-hit
+  flag and flipped its 1,237 groups. The flag added the triplicated loss
+  control register of the trigger manager, so the present netlist holds
+  1,238 groups and that one has been flipped in the ``trigger_manager`` unit
+  test only.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
@@ -126,9 +131,11 @@ Design weaknesses
   was read off the block FIFO's push port in ``top_dr8`` and ``top_dr1`` (at
   most 8 seen). It has not been derived from the formatter's pipeline, and no
   assertion checks it.
-- The lost-hit ring and its read register are not triplicated, so an upset
+- The lost-hit ring and its read register are not triplicated, and neither
+  is the loss bit in a region, core, column or edge register, so an upset
   there can clear or set the flag of one event (specification, section
-  Lost-hit flag).
+  Lost-hit flag). The design review accepts this, and no test or run injects
+  such an upset.
 
 - One early run of ``top_watchdog``, made while the recovery was being built,
   reported a flush that left words in two columns and a later event holding
@@ -168,6 +175,11 @@ Checks with reduced scope
   not fit the machine. The configuration return along the matrix edge uses the
   same edge-OR station as the hit-OR chain, 13 bits wide instead of 4, and is
   not synthesized at that width.
+- No top-level test holds a discriminator high for longer than
+  ``STALE_WAIT`` crossings after its trigger, and the top-level scoreboard
+  fails any event flagged stale. The stale read of an entry that is still
+  counting is checked only by the ``pixel_region`` unit test, and by
+  ``column`` with modelled regions.
 - The top-level upset test reaches the edge spine stations and column pads,
   column heads, end-of-column FIFOs, merge nodes and event builder only. The
   sites inside the core sit in the core's Verilator library, and the
@@ -188,3 +200,6 @@ Checks with reduced scope
   the 192 x 224 chip at 1.5 times the rate, which loads the link as the full
   chip loads four, ran 120 triggers, at about 23 clocks per second, where two
   hours would give about 500.
+- The region targets have no cross-check on the RTL chip at 192 x 224 at the
+  design point. ``make perf`` runs that size only on one lane at 1.5 times
+  the rate.
