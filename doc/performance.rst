@@ -277,8 +277,9 @@ Results
      - pass
    * - 1.5 x design rate, RTL chip after the regions
      - nothing lost but flagged truncations, 20,000 triggers
-     - no hit lost after the regions, no event flagged (22,345 hits)
-     - ``omr_top`` at 8 x 8 cores, 4,000 triggers in two segments
+     - no hit lost after the regions (33,321 hits)
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
+       four segments
      - miss, too few triggers
    * - 1.5 x design rate, lost-hit flag of the RTL chip
      - every event that misses a hit flagged (no target of its own)
@@ -301,8 +302,9 @@ Results
      - miss
    * - 1.5 x design rate, region buffers of the RTL chip
      - nothing lost but flagged truncations
-     - 0.031 % (7 of 22,345 hits), none drain-busy
-     - ``omr_top`` at 8 x 8 cores, 4,000 triggers in two segments
+     - 0.039 % (13 of 33,321 hits), none drain-busy
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
+       four segments
      - miss
 
 The errors of the region runs are standard errors over ten batches. The

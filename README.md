@@ -45,8 +45,8 @@ The design is SystemVerilog for a 320 MHz readout clock on ASAP7, with the
 - Per-pixel configuration by column broadcast with masks, an injection
   sequencer, four hit-OR outputs and an eight-channel ADC sequencer.
 
-The specification is `doc/interface.rst`. The register header is
-`sw/omr_regs.h`.
+The ports, registers and event format are specified in the Oman-ROC interface
+specification. The register header is `sw/omr_regs.h`.
 
 ## Running
 
@@ -103,23 +103,33 @@ share one build.
 
 ## Results
 
-Each figure below was measured by the benches of `make perf` on the RTL of
-this landing. The conditions and limits of every run are in
-`doc/performance.rst`.
+Every figure below was measured by `make perf`, in the run named in its row.
+Segments started by hand used the plusargs of `make perf` and were merged by
+its merge script. The RTL column says whether a run was made on the RTL before
+or with the lost-hit flag. The conditions and limits of every run are given in
+the performance note.
 
-| Target | Required | Measured |
-|---|---|---|
-| Inefficiency at the design point, 12.5 us latency | below 0.1 % | 0.0013 % on the RTL chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers); 0.0015 % at 48 x 2 cores (1 of 67,732 hits, 12,000 triggers, short of 20,000: seeds 1 to 4 from the earlier landing and 5 and 6 from this one, counts summed); 0.0035 % in the statistical region model |
-| Region overflow against the loss model, 2.5x / 3.125x / 3.625x | within 25 % | -5.3 % / -7.7 % / -6.8 % (128 RTL regions, 60,000 crossings) |
-| Link payload at the design point | at most 75 %, no truncation | 45.8 %, none truncated (full-size periphery) |
-| 99.9th-percentile trigger-to-last-word latency | under 4 us | 3.225 us (full-size periphery, column delay of 126 clocks calibrated on RTL columns) |
-| 1.5 times the design rate, after the regions | only flagged truncations lost, 20,000 triggers | nothing lost: RTL chip with the lost-hit flag at 8 x 8 cores (33,321 hits, 6,000 triggers, short of 20,000) and full-size periphery (20,000 events complete, payload 67.2 %) |
-| 1.5 times the design rate, region buffers (the strict reading) | only flagged truncations lost | 0.039 % of triggered hits on the RTL chip with the lost-hit flag at 8 x 8 cores (13 of 33,321, none drain-busy, 6,000 triggers, short of 20,000); 0.043 % in the region model of the full matrix (missed) |
-| 1.5 times the design rate, lost-hit flag | every event that misses a hit flagged | 24 of 6,000 events flagged, none missing a hit without the flag (RTL chip at 8 x 8 cores); 1 of 120 flagged, none missing a hit without it, at 192 x 224 on one lane loaded to 63.2 % |
+| Target | Measured | Make target and run | RTL | Verdict |
+|---|---|---|---|---|
+| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0035 % in the region model of the full matrix (111 of 3,208,544 hits, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `design` | none, a model | met |
+| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0013 % on the chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers) | `make perf`, `tb_perf_top` run `design_8x8` | before the flag | met |
+| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0015 % on the chip at 48 x 2 cores (1 of 67,732 hits, 12,000 triggers, counts of six segments summed) | `make perf`, `tb_perf_top` run `design_48x2`, seeds 5 and 6 started by hand | before the flag (seeds 1 to 4 on an earlier RTL than seeds 5 and 6) | missed, too few triggers |
+| Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | before the flag | met |
+| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers) | `make perf`, `tb_perf_link` run `design` | before the flag | met |
+| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, column delay of 126 clocks calibrated on 48-core RTL columns) | `make perf`, `tb_perf_link` run `design` | before the flag | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery) | `make perf`, `tb_perf_link` run `raised` | before the flag | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (33,321 hits, 6,000 triggers), and 24 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, four segments started by hand | with the flag | missed, too few triggers (6,000 of the 20,000 that `make perf` requires) |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.039 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (13 of 33,321, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | one of 7,251 hits lost to region overflow, in the only flagged event of 120, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 63.2 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28`, started by hand | with the flag | missed, too few triggers (120 of its 300) |
 
-The periphery runs use a model of the matrix at the column interface, with its
-column delay calibrated against RTL columns. The RTL chip is run in segments
-with their own seeds, which are merged into one figure.
+A hit lost to region overflow counts as lost even when its event carries the
+lost-hit flag, because the flag is not a truncation. The 1.5x target therefore
+stays missed on its strict reading, by 0.043 % in the region model and by
+0.039 % on the RTL chip, and the known issues give the reason. The periphery
+runs use a model of the matrix at the column interface, with its column delay
+calibrated against RTL columns. The RTL chip is run in segments with their own
+seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
 point hit, and all 36 cover points (goal 90 %, 90 % and all). The 192 x 224
@@ -134,8 +144,8 @@ synthesis.
 `make pnr` has not been run on the RTL with the lost-hit flag. Before the
 flag it laid out eight of its nine macros, each with every net routed, no DRC
 violation, no negative setup slack at the slow corner and no negative hold
-slack at the fast corner (table in `doc/performance.rst`), but the flag
+slack at the fast corner (table in the performance note, section Layout), but the flag
 changes the pixel region, the core, the column and the periphery, so those
 results do not count, and the periphery and the matrix have never been laid
 out. The block is therefore not yet a release. Known issues, including
-everything not yet built or measured, are listed in `doc/known_issues.rst`.
+everything not yet built or measured, are listed in the Known issues document.
