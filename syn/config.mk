@@ -17,7 +17,11 @@ export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 # end-of-column FIFO, the merge node and the larger units are macros, so that
 # no run places more than a few tens of thousands of cells. SPAN and LATENCY
 # are the values omr_matrix derives for 48 x 56 cores.
+# OMR_RESET_SYNC marks a unit with a reset synchronizer of its own, whose
+# reset port is asynchronous. The other units take their reset from the
+# synchronizer of their parent, so the SDC times that port like a data input.
 OMR_MACROS :=
+export OMR_RESET_SYNC := $(if $(filter $(OMR_UNIT),core column matrix periphery),1,0)
 ifeq ($(OMR_UNIT),core)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
 ifeq ($(OMR_PNR),1)

@@ -12,21 +12,29 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # single-cycle and no multicycle path is declared.
 
 # RESET
-# rst_ni is asserted asynchronously and released through a synchronizer
-# inside every unit, so the port itself is a false path. Before clock-tree
-# synthesis the reset nets are not buffered and the clock is ideal, so the
-# asynchronous pins of the flops are left out until then; the hook of make
-# pnr at clock-tree synthesis (syn/cts_hook.tcl) removes that exception, and
-# recovery and removal from each synchronizer to its flops are timed from
-# there on at both corners.
-set_false_path -from [get_ports rst_ni]
+# A unit with a reset synchronizer of its own takes rst_ni asynchronously, so
+# the port is a false path. The pixel region and the periphery's macros take
+# their reset from the synchronizer of their parent, so there rst_ni is timed
+# like a data input, and the parent times recovery and removal into them
+# through their timing models. Before clock-tree synthesis the reset nets are
+# not buffered and the clock is ideal, so the asynchronous pins of the flops
+# are left out until then. The hook of make pnr at clock-tree synthesis
+# (syn/cts_hook.tcl) removes that exception, and recovery and removal are
+# timed from there on at both corners.
+set reset_sync [expr {[info exists ::env(OMR_RESET_SYNC)] ? $::env(OMR_RESET_SYNC) : 1}]
+if { $reset_sync } {
+  set_false_path -from [get_ports rst_ni]
+}
 set_false_path -to [all_registers -async_pins]
 
 # PORT DELAYS
 # Every neighbour of a unit launches from a register on the same clock and
 # captures into a register. Each side of a boundary gets 40 % of the period,
 # so 20 % is left for the routed wire between them.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+if { $reset_sync } {
+  set data_inputs [delete_from_list $data_inputs [get_ports rst_ni]]
+}
 set io_max [expr {0.4 * $period}]
 
 # The earliest arrival at an input is a neighbour's flop, whose clock has
