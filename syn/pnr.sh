@@ -43,6 +43,13 @@ harden() {
     vars+=("OMR_HOME_$macro=$PNR_CACHE/omr_$macro/$macro_key")
   done
   mkdir -p "$home"
+
+  # Two runs of one key would write the same folder, so the second stops.
+  exec {lock}>"$home/lock"
+  if ! flock -n "$lock"; then
+    echo "pnr $unit: FAILED (run $key is in progress in another make pnr)"
+    return 1
+  fi
   python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit" >"$home/inputs.txt"
   echo "pnr $unit: run $key started $(date +%T) with $cores threads"
   local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk"
