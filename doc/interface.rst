@@ -413,9 +413,9 @@ Issue slots and run entries
 
 Position ``k`` of a trigger frame is issued in crossing ``c+3+k``. Each crossing
 has one issue slot, in phase 2, and ``trig_valid`` is driven in phase 3. A
-tagged crossing takes the lowest-numbered free tag. A tag released on a clock
-edge can be taken from the second edge after it. The descriptor of an empty
-event carries tag zero.
+tagged crossing takes the lowest-numbered free tag. A tag can be taken in an
+issue slot from the third clock after the close of its event (see Event
+builder). The descriptor of an empty event carries tag zero.
 
 The last ``RUN_RESERVE`` (8) entries of the event-order FIFO are kept for run
 entries. A triggered crossing that finds fewer than 56 entries occupied in its
@@ -623,6 +623,24 @@ region, followed by the token. The end-of-column FIFO adds the column index,
 and the merge tree delivers each event's records sorted by column, core row and
 region. The event builder closes events strictly in trigger order.
 
+We count the readout of a tagged crossing in clocks from its issue slot ``S``
+(phase 2, see Issue slots and run entries). The column heads see the trigger in
+clock ``S + 9`` and offer its token from clock ``S + 25``, and not before the
+clock after the token ahead of it left. A core takes a token in the clock it is
+offered, if it holds no token or passes its own in that clock. From the next
+clock it emits its records and then its token, one word per clock, and every
+word moves down one core per clock. A core with ``n`` records for a tag
+therefore offers the token to the core below no earlier than ``2 + n`` clocks
+after it took it.
+
+This bounds every word of a tag in a column. A word from core row ``r`` that
+has ``j`` words of the same tag ahead of it in its column enters the
+end-of-column FIFO no earlier than on the edge that ends clock
+``S + 26 + CORE_ROWS + r + j``. The token counts as a word from core row
+``CORE_ROWS - 1``, so the token of a column with ``N`` records of the event
+enters no earlier than on the edge that ends clock ``S + 25 + 2*CORE_ROWS + N``.
+Both bounds are reached when no other tag is in the column.
+
 Column interface
 ~~~~~~~~~~~~~~~~
 
@@ -726,7 +744,72 @@ An empty or coalesced descriptor closes at once as a header and a trailer.
   the clock after its count reaches ``watchdog_limit`` and ends in that clock.
 - An empty descriptor with a count above one, or with the coalesced flag, is a
   run entry. A count of zero is taken as one.
-- The tag is released one clock after the trailer enters the output register.
+
+The merge tree has ``ceil(log2(CORE_COLS))`` levels of two-input nodes. At
+level ``l``, counted from 0 at the end-of-column FIFOs, column ``c`` is on link
+``floor(c / 2^l)``. That link enters a node unless it is the last link of its
+level and has an even index, in which case it passes up unchanged. The number
+of nodes between column ``c`` and the builder is its depth ``d_c``. At 56
+columns, columns 48 to 55 have depth 5 and the others depth 6. Every node
+registers its output. A node sends a tag's records from its left input, then
+those from its right input and then the right token. It drops the left token
+without an output beat, so the root token of a tag is the token of column
+``CORE_COLS - 1``.
+
+- A word that enters its end-of-column FIFO on the edge that ends clock ``e``
+  reaches the builder no earlier than in clock ``e + 1 + d_c``.
+- The root token of a tag reaches the builder no earlier than the latest
+  ``e_c + 1 + d_c`` over all columns, where the token of column ``c`` entered
+  its FIFO on the edge that ends clock ``e_c``.
+- A root beat carries words of one column. Slot 1 holds a token only behind a
+  record of column ``CORE_COLS - 1``. An event with ``N_c`` records from column
+  ``c`` therefore needs at least ``ceil((N_c + 1) / 2)`` root beats for the last
+  column and ``ceil(N_c / 2)`` for every other column.
+- Root beats have no minimum gap. Two words of a column share a beat only when
+  both were in its FIFO when the beat was first offered, so a column that
+  arrives one word per clock mostly gives one word per beat.
+
+The output register of the builder holds two beats. The builder writes a beat
+into it only in a clock that starts with the second entry empty, which we call
+a clock with room. The close of an event is the clock ``X`` in which its
+trailer is written into the output register. Each step below takes the first
+clock it is allowed, and a step that writes a beat also needs room.
+
+.. list-table:: Builder clocks of one event
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - ``P``, from the close of the event before plus 1
+     - descriptor taken from the event-order FIFO and header written
+   * - from ``P + 1``
+     - one root beat taken per clock, and its kept records written in the
+       same clock. A beat with two duplicates holds the next beat for one
+       clock.
+   * - ``K``
+     - the root beat with the token taken
+   * - ``X``, from ``K + 1``
+     - trailer written, the close
+   * - ``X + 1``
+     - release pulse of the tag, and the next descriptor may be taken
+   * - ``X + 3``
+     - first issue slot clock that can take the tag
+
+An empty descriptor writes its trailer from ``P + 1``, and each further event
+of a run takes one header clock and one trailer clock. A tagged event whose
+root beats all wait closes in ``P + 1 + b``, with ``b`` the number of its root
+beats.
+
+The issue slot in clock ``S`` sees the event-order FIFO as the edge that ends
+clock ``S - 1`` leaves it. A descriptor taken in clock ``S - 1`` or earlier is
+no longer occupied, so the descriptor after an event that closes in ``X``
+occupies its entry in every slot up to clock ``X + 1``.
+
+A close comes later than its root beats allow only when the output register
+has no room, because the formatter holds its input (see Blocks and event
+format), or after a beat with two duplicates. Root beats come later than the
+bounds above when the tree or a column is busy with other tags, or when a full
+end-of-column FIFO holds its column.
 
 Watchdog recovery
 ~~~~~~~~~~~~~~~~~
@@ -897,6 +980,28 @@ the event's data blocks. Every event fits, because a region holds at most one
 entry per tag and the largest matrix therefore yields at most 43,008 records per
 event, fewer than 65,536.
 
+The formatter takes each beat from the builder's output register into an input
+register of two beats, codes it in two registered stages and packs the codes
+into blocks, which pass an output register of two blocks into the block FIFO.
+A header or trailer written into the builder's output register in clock ``X``
+enters the block FIFO on the edge that ends clock ``X + 5`` at the earliest,
+and exactly then when nothing waits ahead of it and the FIFO has room. A data
+block enters no earlier than five clocks after the beat that completes its 64
+bits. A partial last data block is completed by the trailer, so it enters from
+``X + 5`` and the trailer behind it from ``X + 6``.
+
+- The packer sends at most one block per clock. It starts a header or trailer
+  only when it holds no bits, so a trailer behind a partial data block costs
+  one more clock.
+- A record beat codes to at most 70 bits, because its two records come from one
+  column. The packer takes a record beat while it holds fewer than 64 bits, or
+  fewer than 128 when a block leaves in the same clock. A run of long record
+  beats therefore outpaces the packer, which then holds its input for a clock.
+- A service block takes the formatter's output for one clock.
+- While the block FIFO is full the formatter stops. Ahead of a beat that the
+  builder writes, the formatter can then hold four beats, up to 133 bits in
+  the packer and two blocks.
+
 Service blocks
 ~~~~~~~~~~~~~~
 
@@ -924,9 +1029,9 @@ All four lanes run in step and always transmit.
 
 - In each slot the active lanes (1, 2 or 4 by ``lane_mode``) take the next
   blocks of the FIFO in lane order, lane 0 first. A lane for which no block is
-  waiting sends an idle block. Inactive lanes send idle blocks. Lanes take
-  their blocks on successive clocks of a slot, so a later lane can carry a
-  block that arrived after an earlier lane went idle.
+  waiting sends an idle block. Inactive lanes send idle blocks. Lane ``j``
+  takes its block in phase ``1 + j`` of the slot's crossing, so a later lane
+  can carry a block that arrived after an earlier lane went idle.
 - Every ``marker_period`` slots every lane sends a marker block in the same
   slot, with its lane number, the lane mode and a marker count that increments
   by one per marker. Values below 16 act as 16.
@@ -938,15 +1043,25 @@ All four lanes run in step and always transmit.
   next crossing. Every block a lane sends is scrambled, idle and marker blocks
   included.
 
+A lane can take a block from the third clock after the block entered the FIFO.
+When an active lane finds no block in its clock ``Q`` of a slot without
+markers, the next block enters the FIFO no earlier than on the edge that ends
+clock ``Q - 2``. The FIFO takes at most one block per clock, and only while it
+holds fewer than 256 blocks. A block therefore enters the FIFO after the clock
+in which a lane took the block 256 places before it, and at least one clock
+after the block before it.
+
 When the trailer of an event enters the output register of the event builder,
-at most eight blocks that come before it in the block FIFO have not yet been
-written to the FIFO. The FIFO takes at most one block per clock, and only while
-it holds fewer than 256 blocks. A block therefore enters the FIFO after the
-clock in which a lane took the block 256 places before it, after the latest
-idle block sent by an active lane before it, and at least one clock after the
-block before it. The trailer enters the output register no earlier than the
-block nine places before it enters the FIFO, and no later than the clock in
-which a lane takes the trailer.
+at most 11 event blocks (headers, data blocks and trailers) that come before it
+in the block FIFO have not yet been written to the FIFO. The largest case has
+the FIFO full, two blocks in the formatter's output register and nine more from
+the packer's 133 bits and five beats, which are one beat ahead of the trailer
+in the builder's output register, two in the formatter's input register and one
+in each coder stage. A service block may stand among them as well. The close of
+an event therefore falls on or after the edge that writes the twelfth event
+block before its trailer into the FIFO. It falls at least 8 clocks before the
+clock in which a lane takes the trailer, and at least 9 when a partial data
+block goes before the trailer.
 
 A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
 scrambled payload from bit 63 down. The payload passes the self-synchronizing
