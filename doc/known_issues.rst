@@ -120,12 +120,15 @@ Design weaknesses
   writes these fields while small hits wait beside large ones can therefore
   fail although the chip follows the specification. ``top_buffer_fill`` holds
   its hits back for a latency and 20 crossings around each such write.
-- The reference model bounds an event's close with the rule of the
-  specification (section Lanes) that at most eight blocks before a trailer wait
-  between the event builder's output register and the block FIFO. That figure
-  was read off the block FIFO's push port in ``top_dr8`` and ``top_dr1`` (at
-  most 8 seen). It has not been derived from the formatter's pipeline, and no
-  assertion checks it.
+- The reference model bounds an event's close through the block nine places
+  before its trailer, from the figure of eight blocks that the specification
+  gave before its limit was derived. The derived limit is 11 event blocks
+  between the event builder's output register and the block FIFO
+  (specification, section Lanes), and an assertion checks it in every
+  top-level test. ``top_dr8``, ``top_ecr_tags`` and ``top_dr1`` reach 8,
+  within the model's figure, and ``top_watchdog`` reaches 9. A test that
+  passes the figure under tag pressure could report a tag or a descriptor in
+  use that the chip had freed.
 - The lost-hit ring and its read register are not triplicated, so an upset
   there can clear or set the flag of one event (specification, section
   Lost-hit flag).
@@ -143,13 +146,6 @@ Design weaknesses
 Checks with reduced scope
 -------------------------
 
-- The specification's bound of eight blocks between the builder's output
-  register and the block FIFO has no design document behind it. It is the
-  largest count seen at the FIFO's push port when a tag was released, over
-  ``top_params_low``, ``top_ecr_tags``, ``top_dr8`` and ``top_dr1``, with a
-  probe that the top-level testbench does not keep. The model relies on it,
-  and a test that broke it would report a tag or a descriptor taken while the
-  model holds it in use.
 - The launch of the expiry stamp in phase 0 of the crossing before follows the
   reference model of the trigger-manager unit test, which passes against the
   RTL. ``top_expiry`` agrees with it on every edge that meets a full buffer.

@@ -86,9 +86,10 @@ issue, the earliest its token can reach it after ``BCAST_LATENCY`` and
 the trailer of its event. An event closes when its trailer enters the
 builder's output register. The model bounds the close from below by the
 builder's beats (a header, two records per beat and a trailer, one beat per
-clock after the close of the event before) and by the block FIFO as the
-specification gives it, through the block nine places before the trailer. It
-bounds the close from above by the lane taking the trailer. A tag can be taken
+clock after the close of the event before) and by the block FIFO, through
+the block nine places before the trailer, a figure the specification gave
+before it derived its limit of 11 event blocks. It bounds the close from above
+by the lane taking the trailer. A tag can be taken
 in an issue slot from three clocks after the close, and a descriptor stays in
 the event-order FIFO at least until the close of the event before it.
 
