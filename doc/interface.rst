@@ -798,7 +798,9 @@ clock it is allowed, and a step that writes a beat also needs room.
 An empty descriptor writes its trailer from ``P + 1``, and each further event
 of a run takes one header clock and one trailer clock. A tagged event whose
 root beats all wait closes in ``P + 1 + b``, with ``b`` the number of its root
-beats.
+beats. With the column bound under Readout order, a tagged crossing issued in
+clock ``S`` closes no earlier than clock ``S + 27 + 2*CORE_ROWS + N_c + d_c``
+for every column ``c``.
 
 The issue slot in clock ``S`` sees the event-order FIFO as the edge that ends
 clock ``S - 1`` leaves it. A descriptor taken in clock ``S - 1`` or earlier is

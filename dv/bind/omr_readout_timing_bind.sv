@@ -37,6 +37,9 @@ module omr_readout_timing_check
     // builder and formatter
     input logic                                    push_valid_i,
     input evt_kind_e                               push_kind_i,
+    input logic                                    push_timeout_i,
+    input logic                                    has_tag_i,
+    input logic           [           TAG_W-1:0]   event_tag_i,
     input logic                                    item_valid_i,
     input evt_kind_e                               item_kind_i,
     input logic           [        LENGTH_W-1:0]   item_length_i,
@@ -336,6 +339,40 @@ module omr_readout_timing_check
   `OMR_ASSERT(a_root_token_bound, !token_early, clk_i, rst_ni)
   `OMR_ASSERT(a_root_beat_one_column, !beat_mixed, clk_i, rst_ni)
 
+  // CLOSE
+  // A tagged event that ends on its root token closes no earlier than
+  // S + 27 + 2 * CORE_ROWS + N_c + d_c for every column.
+  logic            tagged_close;
+  logic            close_early;
+  longint unsigned close_bound;
+
+  always_comb begin
+    tagged_close = push_valid_i && push_kind_i == EVT_TRAILER && has_tag_i && !push_timeout_i;
+    close_bound = 0;
+    for (int column = 0; column < CORE_COLS; column++) begin
+      longint unsigned bound;
+      bound = issue_clock[event_tag_i] + COLUMN_BASE + 1 + 2 * CORE_ROWS +
+          words_in[column][event_tag_i] - 1 + depth_of(column);
+      if (bound > close_bound) close_bound = bound;
+    end
+    close_early = tagged_close && (!issued_q[event_tag_i] || clock_q < close_bound);
+  end
+
+  longint unsigned closes_checked;
+  longint unsigned closes_at_bound;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closes_checked  <= 0;
+      closes_at_bound <= 0;
+    end else if (tagged_close) begin
+      closes_checked <= closes_checked + 1;
+      if (clock_q == close_bound) closes_at_bound <= closes_at_bound + 1;
+    end
+  end
+
+  `OMR_ASSERT(a_close_bound, !close_early, clk_i, rst_ni)
+
   // FORMATTER
   // Every builder beat keeps its push clock until the packer uses it. A data
   // block is completed by the record beat that brings its last bit, or by
@@ -526,6 +563,7 @@ module omr_readout_timing_check
              slots_checked, tags_at_once, tags_refused, slots_after_take);
     $display("%m: columns: %0d records (%0d at the bound), %0d tokens (%0d at the bound)",
              records_checked, records_at_bound, tokens_checked, tokens_at_bound);
+    $display("%m: closes: %0d tagged closes (%0d at the bound)", closes_checked, closes_at_bound);
     $display("%m: root: %0d beats with records (%0d at the bound), %0d tokens (%0d at the bound)",
              root_records, root_records_at_bound, root_tokens, root_tokens_at_bound);
     $display("%m: block FIFO: %0d event blocks (%0d at the bound, %0d trailers behind a partial block at it), %0d trailers with at most %0d event blocks ahead",
@@ -564,6 +602,9 @@ bind omr_periphery omr_readout_timing_check #(
     .root_ready_i   (root_ready),
     .push_valid_i   (u_event_builder.push_valid),
     .push_kind_i    (u_event_builder.push_beat.kind),
+    .push_timeout_i (u_event_builder.push_beat.trailer.timeout),
+    .has_tag_i      (u_event_builder.control_q.has_tag),
+    .event_tag_i    (u_event_builder.control_q.tag),
     .item_valid_i   (u_formatter.item_valid),
     .item_kind_i    (u_formatter.item_kind),
     .item_length_i  (u_formatter.item_length),
