@@ -793,7 +793,7 @@ clock it is allowed, and a step that writes a beat also needs room.
    * - ``X + 1``
      - release pulse of the tag, and the next descriptor may be taken
    * - ``X + 3``
-     - first issue slot clock that can take the tag
+     - first clock in which an issue slot can take the tag
 
 An empty descriptor writes its trailer from ``P + 1``, and each further event
 of a run takes one header clock and one trailer clock. A tagged event whose
@@ -1059,11 +1059,11 @@ in the block FIFO have not yet been written to the FIFO. The largest case has
 the FIFO full, two blocks in the formatter's output register and nine more from
 the packer's 133 bits and five beats, which are one beat ahead of the trailer
 in the builder's output register, two in the formatter's input register and one
-in each coder stage. A service block may stand among them as well. The close of
-an event therefore falls on or after the edge that writes the twelfth event
-block before its trailer into the FIFO. It falls at least 8 clocks before the
-clock in which a lane takes the trailer, and at least 9 when a partial data
-block goes before the trailer.
+in each coder stage. Service blocks between them do not count. The close of an
+event therefore falls no earlier than the clock whose ending edge writes the
+twelfth event block before its trailer into the FIFO. It falls at least 8
+clocks before the clock in which a lane takes the trailer, and at least 9 when
+a partial data block goes before the trailer.
 
 A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
 scrambled payload from bit 63 down. The payload passes the self-synchronizing

@@ -1,4 +1,4 @@
-// Checks of the readout timing from the issue slot to the lanes, as the specification gives it.
+// Bound checks of the readout timing from the issue slot to the lanes.
 `include "omr_assert.svh"
 
 module omr_readout_timing_check
@@ -53,14 +53,13 @@ module omr_readout_timing_check
     input logic                                    write_i,
     input block_t                                  write_block_i,
     input logic                                    take_i,
-    input block_t                                  take_block_i,
     input logic           [$clog2(LANES+1)-1:0]    fetch_lane_i
 );
 
   localparam int unsigned COLUMN_BASE = 26;  // issue slot to the first word of core row 0
   localparam int unsigned FORMAT_LATENCY = 5;
   localparam int unsigned LANE_LATENCY = 3;
-  localparam int unsigned MAX_AHEAD = 11;
+  localparam int unsigned MAX_AHEAD = 11;  // two output blocks, nine from five beats and the packer
   localparam int unsigned MAX_ITEM_BITS = 70;
   localparam int unsigned MAX_FILL = BLOCK_W - 1 + MAX_ITEM_BITS;
   localparam int unsigned LEVELS = (CORE_COLS > 1) ? $clog2(CORE_COLS) : 0;
@@ -236,7 +235,7 @@ module omr_readout_timing_check
       tokens_checked   <= tokens_checked + tokens_now;
       tokens_at_bound  <= tokens_at_bound + tokens_now_at_bound;
 
-      // Root words leave the tree in column order within a column.
+      // Records of a column reach the root in the order they entered.
       if (root_valid_i && root_ready_i) begin
         for (int slot = 0; slot < 2; slot++) begin
           if (root_i.valid[slot] && !root_i.word[slot].token &&
@@ -617,6 +616,5 @@ bind omr_periphery omr_readout_timing_check #(
     .write_i        (block_valid && block_ready),
     .write_block_i  (block),
     .take_i         (lane_block_valid && lane_block_ready),
-    .take_block_i   (lane_block),
     .fetch_lane_i   (u_lanes.fetch_lane)
 );
