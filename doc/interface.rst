@@ -1059,11 +1059,13 @@ in the block FIFO have not yet been written to the FIFO. The largest case has
 the FIFO full, two blocks in the formatter's output register and nine more from
 the packer's 133 bits and five beats, which are one beat ahead of the trailer
 in the builder's output register, two in the formatter's input register and one
-in each coder stage. Service blocks between them do not count. The close of an
-event therefore falls no earlier than the clock whose ending edge writes the
-twelfth event block before its trailer into the FIFO. It falls at least 8
-clocks before the clock in which a lane takes the trailer, and at least 9 when
-a partial data block goes before the trailer.
+in each coder stage. Service blocks between them do not count. A header or
+trailer fills a beat of its own and the packer holds bits of one event only, so
+fewer blocks can wait where headers and trailers come before the trailer. The
+close of an event therefore falls no earlier than the clock whose ending edge
+writes the twelfth event block before its trailer into the FIFO. It falls at
+least 8 clocks before the clock in which a lane takes the trailer, and at least
+9 when a partial data block goes before the trailer.
 
 A block is sent sync header first, ``sync[1]`` then ``sync[0]``, then the
 scrambled payload from bit 63 down. The payload passes the self-synchronizing
