@@ -248,32 +248,35 @@ Results
    * - region overflow at 2.5 x
      - within 25 % of the model
      - 0.753 % +- 10.4 %, model 0.795 % (-5.3 %)
-     - 128 RTL regions, 60,000 crossings
+     - 128 RTL regions with the lost-hit flag, 60,000 crossings, seed 2
      - pass
    * - region overflow at 3.125 x
      - within 25 % of the model
      - 1.856 % +- 5.0 %, model 2.011 % (-7.7 %)
-     - 128 RTL regions, 60,000 crossings
+     - 128 RTL regions with the lost-hit flag, 60,000 crossings, seed 3
      - pass
    * - region overflow at 3.625 x
      - within 25 % of the model
      - 3.593 % +- 2.8 %, model 3.855 % (-6.8 %)
-     - 128 RTL regions, 60,000 crossings
+     - 128 RTL regions with the lost-hit flag, 60,000 crossings, seed 4
      - pass
    * - payload at the design point
      - at most 75 %, no truncation
      - 45.8 %, no truncated event
-     - periphery, 20,000 triggers
+     - periphery with the lost-hit flag, 20,000 triggers, seed 1, column
+       delay 126 clocks
      - pass
    * - 99.9th-percentile latency
      - under 4 us
      - 3.225 us (median 1.15 us, largest 4.65 us)
-     - periphery, 20,000 triggers, column delay 126 clocks
+     - periphery with the lost-hit flag, 20,000 triggers, seed 1, column
+       delay 126 clocks
      - pass
    * - 1.5 x design rate, periphery
      - nothing lost but flagged truncations
      - 20,000 events complete, none empty or truncated, payload 67.2 %
-     - periphery, 20,000 triggers
+     - periphery with the lost-hit flag, 20,000 triggers, seed 2, column
+       delay 126 clocks
      - pass
    * - 1.5 x design rate, RTL chip after the regions
      - nothing lost but flagged truncations, 20,000 triggers
@@ -316,11 +319,33 @@ statistics, and two more RTL runs at 3.625 x with other seeds gave -2.9 % and
 ``Z`` was 0.972 to 0.980 from the pair rates and 0.952 to 0.981 over a whole
 hold, and every loss of the RTL matched a loss of the buffer rule.
 
+The region runs in the table were made on the RTL with the lost-hit flag
+(``make perf`` section ``region``, seed 1 for the run at the design rate
+that picks the rates, seeds 2, 3 and 4 for the three rates and their
+replicas). They gave the same figures as the runs before the flag, because
+the same seeds drive the same hits and the held loss bit does not take part
+in the allocation of entries. No assertion failed, including those that tie
+the loss bit to the lost-edge count. The two runs at 3.625 x with other seeds
+are from the RTL before the flag.
+
 Every event of both periphery runs was decoded from the lane words and
 matched record for record with the matrix model. At 1.5 times the rate the
 99.9th-percentile latency is 7.0 us, and the columns were held back for
-296,271 column-clocks, which the link bench does not turn into region
+295,713 column-clocks, which the link bench does not turn into region
 occupancy.
+
+Both periphery runs were made on the RTL with the lost-hit flag, side by
+side with seeds 1 and 2, started by hand with the plusargs of ``make perf``
+and ``+column_delay=126``. Each took about 11 minutes of CPU time. The
+``link`` section was not run as a whole, because its calibration reads the
+48 x 2 chip runs of the ``top`` section, which were not run with the flag.
+Without them it runs the full-size bench at the uncalibrated delay of 120
+clocks and reports the column-delay check and the model repeats of the chip
+runs as misses. The 126 clocks are
+those of the earlier calibration on 48-core RTL columns, which was not
+repeated. The bench holds the loss inputs of the periphery low, so every
+event header was checked with its lost flag clear, and no assertion failed.
+The figures at the design point are the same as before the flag.
 
 In the region model at 1.5 times the rate, 57,641 of 126 million entries
 found the buffer full. The hits lost from triggered crossings are counted
@@ -401,6 +426,13 @@ Not run
 - ``scripts/perf.sh`` was not run as a whole in this landing. The reading of
   the chip logs in its ``top`` section was checked with recorded segment logs
   in place of the simulations.
+- With the lost-hit flag, the ``region`` section was run whole and the two
+  full-size runs of the ``link`` section by hand. The ``top`` section was not
+  run again at the design point, so the column delay of the link runs was not
+  calibrated again and the matrix model did not repeat the chip runs.
+- The ``buffer`` section was not run again. Its bench compiles no RTL module,
+  and the flag added only types and constants to the package that it does not
+  read, so its figures stand.
 
 Simulation build and speed
 --------------------------

@@ -114,10 +114,10 @@ the performance note.
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0035 % in the region model of the full matrix (111 of 3,208,544 hits, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `design` | none, a model | met |
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0013 % on the chip at 8 x 8 cores (1 of 76,554 hits, 20,000 triggers) | `make perf`, `tb_perf_top` run `design_8x8` | before the flag | met |
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0015 % on the chip at 48 x 2 cores (1 of 67,732 hits, 12,000 triggers, counts of six segments summed) | `make perf`, `tb_perf_top` run `design_48x2`, seeds 5 and 6 started by hand | before the flag (seeds 1 to 4 on an earlier RTL than seeds 5 and 6) | missed, too few triggers |
-| Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | before the flag | met |
-| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers) | `make perf`, `tb_perf_link` run `design` | before the flag | met |
-| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, column delay of 126 clocks calibrated on 48-core RTL columns) | `make perf`, `tb_perf_link` run `design` | before the flag | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery) | `make perf`, `tb_perf_link` run `raised` | before the flag | met |
+| Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each, seeds 2, 3 and 4) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | with the flag | met |
+| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
+| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks calibrated on 48-core RTL columns before the flag) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2) | `make perf`, `tb_perf_link` run `raised`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (33,321 hits, 6,000 triggers), and 24 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, four segments started by hand | with the flag | missed, too few triggers (6,000 of the 20,000 that `make perf` requires) |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.039 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (13 of 33,321, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
