@@ -18,8 +18,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
          "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
 LAYOUT_FILES = ["syn/config.mk", "syn/constraints.sdc", "syn/keep_units.tcl",
-                "syn/place_macros.tcl", "syn/place_pins.tcl", "syn/repair_buffers.tcl",
-                "syn/cts_hook.tcl", "syn/abstract.tcl", "scripts/flatten_list.sh"]
+                "syn/repair_buffers.tcl", "syn/cts_hook.tcl", "syn/abstract.tcl",
+                "scripts/flatten_list.sh"]
+# Only a level that places macros reads these.
+PLACEMENT_FILES = ["syn/place_macros.tcl", "syn/place_pins.tcl"]
 
 
 def run(command):
@@ -64,13 +66,15 @@ def rtl_files(unit):
 
 def inputs(unit):
     lines = []
-    for name in rtl_files(unit) + [str(ROOT / f) for f in LAYOUT_FILES]:
+    macros = macros_of(unit)
+    layout = LAYOUT_FILES + (PLACEMENT_FILES if macros else [])
+    for name in rtl_files(unit) + [str(ROOT / f) for f in layout]:
         digest = hashlib.sha256(pathlib.Path(name).read_bytes()).hexdigest()
         lines.append(f"{digest} {pathlib.Path(name).relative_to(ROOT)}")
     for tool in (["openroad", "-version"], ["yosys", "-V"]):
         lines.append(f"tool {run(tool).strip()}")
     lines.append(f"unit {unit}")
-    for macro in macros_of(unit):
+    for macro in macros:
         lines.append(f"macro {macro} {key(macro)}")
     return lines
 

@@ -6,12 +6,15 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set design $::env(DESIGN_NAME)
 
+# A macro's pins lie on its own routing tracks, so its origin is snapped to
+# 8.64 um, the least common multiple of the track pitches of every layer and
+# of the site, to put them on the parent's tracks. Off the tracks the router
+# found no access point for some pins of the pixel regions in the core.
 proc place_at { inst x y } {
   global dbu
-  set site_x [expr { round(0.054 * $dbu) }]
-  set site_y [expr { round(0.270 * $dbu) }]
-  set lx [expr { round($x * $dbu / $site_x) * $site_x }]
-  set ly [expr { round($y * $dbu / $site_y) * $site_y }]
+  set grid [expr { round(8.64 * $dbu) }]
+  set lx [expr { round($x * $dbu / $grid) * $grid }]
+  set ly [expr { round($y * $dbu / $grid) * $grid }]
   $inst setOrient R0
   $inst setLocation $lx $ly
   $inst setPlacementStatus FIRM
