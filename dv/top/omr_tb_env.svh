@@ -100,6 +100,7 @@ class omr_env;
     sensor = new(rows, cols);
     link = new(chip, skew_seed);
     model = new(core_rows, core_cols, depth, tags, latency_limit, chip);
+    omr_log::verbose = $test$plusargs("verbose");
     lost_flag = new(model);
     adc = new();
     crossing = -1;
@@ -312,11 +313,12 @@ class omr_env;
       omr_log::check(event_in.count == 0 && event_in.data.size() == 0, $sformatf("%s: empty event carries %0d records", name, event_in.count));
     end else begin
       check_hits(item, event_in, name);
-      model.mark_triggered(item);
+      mark_triggered(item, event_in);
     end
     lost_flag.check_event(item, event_in, name);
     model.event_latency_max = max_int(model.event_latency_max, event_in.trailer_crossing - item.d);
     model.done.push_back(item);
+    learn(item);
   endfunction
 
   // WATCHDOG RECOVERY
@@ -417,50 +419,289 @@ class omr_env;
   endfunction
 
   // A tag is held from the issue slot of its crossing until its event closes,
-  // the clock in which the trailer enters the builder's output register. The
-  // tag is released on the next edge and can be taken two edges later. The
-  // close lies between the drain of its records and the lane taking the
-  // trailer, and follows the entry of the block CLOSE_PLACES places ahead of
-  // the trailer into the block FIFO. Descriptors leave the event-order FIFO
-  // no earlier than the close of the event before.
+  // the clock in which the trailer enters the builder's output register, and
+  // can be taken from the third clock after. A descriptor occupies its entry
+  // in the event-order FIFO up to the clock in which the builder takes it and
+  // writes the header, no earlier than the clock after the close of the event
+  // before. A run is one entry, taken with its first event.
   function int check_tags(omr_exp_event item, omr_rx_event event_in, string name);
     int open_low = 0;
     int open_high = 0;
     int entries_high = 0;
     int entries_low = 0;
-    int previous_close = model.last_tagged_close_lb;
+    int run_pop_ub = -1;
     for (int i = model.done.size() - 1; i >= 0; i--) begin
       omr_exp_event other = model.done[i];
-      bit run_member = other.coalesced && i > 0 && model.done[i-1].coalesced;
-      if (other.close_ub + 3 <= item.issue_lb && other.pop_lb < item.issue_lb) break;
-      if (other.close_ub + 3 > item.issue_lb) begin
-        if (!run_member) entries_high++;
-        if (!other.empty) open_high++;
-      end
-      if (other.pop_lb >= item.issue_lb && !run_member) entries_low++;
+      bit run_member = in_run(i);
+      int pop_ub = max_int(other.pop_ub, run_pop_ub);
+      if (other.close_ub + 3 <= item.issue_lb && pop_ub < item.issue_lb) break;
+      run_pop_ub = run_member ? pop_ub : -1;
+      if (!other.empty && other.close_ub + 3 > item.issue_lb) open_high++;
       if (!other.empty && other.close_lb + 3 > item.issue_lb) open_low++;
+      if (run_member) continue;
+      if (pop_ub >= item.issue_lb) entries_high++;
+      if (other.pop_lb >= item.issue_lb) entries_low++;
     end
     if (item.coalesced) begin
       omr_log::check(item.empty, $sformatf("%s: coalesced without the empty flag", name));
       omr_log::check(allow_coalesced || entries_high >= EVENT_FIFO_DEPTH - 8,
                      $sformatf("%s: coalesced although at most %0d descriptors can be waiting", name, entries_high));
-      if (entries_low < EVENT_FIFO_DEPTH - 8) model.empty_open++;
+      if (entries_low < EVENT_FIFO_DEPTH - 8) begin
+        model.empty_open++;
+        explain_open(item, entry_before(model.done.size(), EVENT_FIFO_DEPTH - 8, 1), 1, name);
+      end
     end else begin
       omr_log::check(entries_low < EVENT_FIFO_DEPTH - 8, $sformatf("%s: not coalesced although %0d descriptors are waiting", name, entries_low));
       if (item.empty && item.recovery != 3) begin
         omr_log::check(open_high >= num_tags, $sformatf("%s: flagged empty although at most %0d tags can be in use", name, open_high));
-        if (open_low < num_tags) model.empty_open++;
+        if (open_low < num_tags) begin
+          model.empty_open++;
+          explain_open(item, tagged_before(model.done.size(), num_tags), 0, name);
+        end
       end else omr_log::check(open_low < (plant == "tag" ? 1 : num_tags), $sformatf("%s: has a tag although %0d tagged events are still open", name, open_low));
     end
-    item.close_ub = PHASES * event_in.trailer_taken + PHASES - 1;
-    item.pop_lb = previous_close;
-    // The builder sends one beat per clock, a header, up to two records per
-    // beat and a trailer.
-    if (item.empty || item.timeout) item.close_lb = max_int(item.issue_lb, previous_close + 1) + (item.records + 1) / 2 + 1;
-    else item.close_lb = max_int(item.issue_lb + TOKEN_DELAY, previous_close + 1) + (item.records + 1) / 2 + 1;
-    item.close_lb = max_int(item.close_lb, link.entered_after(item.trailer_place - CLOSE_PLACES - 1));
-    model.last_tagged_close_lb = item.close_lb;
+    close_bounds(item, event_in);
     return entries_high;
+  endfunction
+
+  // With +verbose, the window left by the bounds for the close or the
+  // descriptor take that an open empty or coalesced event depended on.
+  function void explain_open(omr_exp_event item, int index, bit descriptor, string name);
+    omr_exp_event other;
+    if (!omr_log::verbose || index < 0) return;
+    other = model.done[index];
+    if (descriptor)
+      omr_log::debug($sformatf("%s: coalesced in slot %0d, the descriptor of L1ID %0d is taken from clock %0d to %0d", name, item.issue_lb, other.l1id,
+                               other.pop_lb, other.pop_ub));
+    else
+      omr_log::debug($sformatf("%s: empty in slot %0d, the tag of L1ID %0d is free from clock %0d to %0d", name, item.issue_lb, other.l1id,
+                               other.close_lb + 3, other.close_ub + 3));
+  endfunction
+
+  // BUILDER CLOSE
+  // The header goes out no earlier than the clock after the close of the
+  // event before. An empty event closes a clock after its header. A tagged
+  // one closes a clock after the root beat with its token, whose words reach
+  // the builder no earlier than the column and tree bounds allow. A timed-out
+  // event is bounded by its beats alone. Every close follows the entry of the
+  // twelfth event block before the trailer into the block FIFO, and comes at
+  // least 8 clocks, or 9 behind a padded data block, before a lane takes the
+  // trailer.
+  function void close_bounds(omr_exp_event item, omr_rx_event event_in);
+    item.rx = event_in;
+    item.header_bcid = event_in.bcid;
+    item.close_seen_lb = 0;
+    item.pop_seen_lb = 0;
+    chain_bounds(item, model.last_tagged_close_lb);
+    item.close_ub = event_in.trailer_take - TRAILER_TO_LANE - int'(event_in.partial);
+    item.pop_ub = min_int(item.close_ub - header_gap(item), event_in.header_take - TRAILER_TO_LANE);
+    omr_log::check(item.close_lb <= item.close_ub,
+                   $sformatf("event L1ID %0d: the trailer was taken in clock %0d, but the event cannot close before clock %0d", item.l1id,
+                             event_in.trailer_take, item.close_lb));
+    model.last_tagged_close_lb = item.close_lb;
+  endfunction
+
+  // A tagged event takes at least one root beat between header and trailer.
+  function int header_gap(omr_exp_event item);
+    return (item.empty || item.timeout) ? 1 : 2;
+  endfunction
+
+  function void chain_bounds(omr_exp_event item, int previous_close);
+    int header = max_int(max_int(item.issue_lb, previous_close + 1), item.pop_seen_lb);
+    item.pop_lb = header;
+    if (item.empty) item.close_lb = header + 1;
+    else if (item.timeout) item.close_lb = header + (item.records + 1) / 2 + 1;
+    else item.close_lb = token_beat_floor(item.rx, item.issue_lb, header) + 1;
+    item.close_lb = max_int(max_int(item.close_lb, item.rx.close_floor), item.close_seen_lb);
+  endfunction
+
+  // OBSERVED DECISIONS
+  // Events close in trigger order, so the tags held in an issue slot are
+  // those of the latest tagged events, and the occupied entries of the
+  // event-order FIFO are the latest entries. An event that got a tag shows
+  // that the NUM_TAGS-th tagged event before it had closed by three clocks
+  // before its slot, and an empty one shows that it had not. An own
+  // descriptor shows that the 56th entry before it had been taken by the
+  // clock before its slot, and a coalesced event that it had not. Each bound
+  // is carried along the chain of closes, and bounds that cross fail.
+  function void learn(omr_exp_event item);
+    int last = model.done.size() - 1;
+    int index;
+    int slot = item.issue_lb;
+    if (!item.empty) begin
+      index = tagged_before(last, num_tags);
+      if (index >= 0 && model.done[index].close_ub > slot - 3) begin
+        model.done[index].close_ub = slot - 3;
+        lower_upper_bounds(index);
+      end
+    end else if (!item.coalesced && item.recovery != 3) begin
+      index = tagged_before(last, num_tags);
+      if (index >= 0 && model.done[index].close_lb < slot - 2) begin
+        model.done[index].close_seen_lb = slot - 2;
+        raise_lower_bounds(index);
+      end
+    end
+    if (item.coalesced) begin
+      index = entry_before(last, EVENT_FIFO_DEPTH - 8, 1);
+      if (index >= 0 && model.done[index].pop_lb < slot) begin
+        model.done[index].pop_seen_lb = slot;
+        raise_lower_bounds(index);
+      end
+    end else begin
+      index = entry_before(last, EVENT_FIFO_DEPTH - 8, 0);
+      if (index >= 0 && model.done[index].pop_ub > slot - 1) begin
+        model.done[index].pop_ub = slot - 1;
+        lower_upper_bounds(index);
+      end
+    end
+  endfunction
+
+  // The count-th tagged event before done[last].
+  function int tagged_before(int last, int count);
+    int seen = 0;
+    for (int i = last - 1; i >= 0; i--) begin
+      if (model.done[i].empty) continue;
+      seen++;
+      if (seen == count) return i;
+    end
+    return -1;
+  endfunction
+
+  // The count-th entry of the event-order FIFO before done[last]. A run is
+  // one entry, and which of its events the builder takes it with is not
+  // known, so a lower bound goes to its last event and an upper bound to its
+  // first.
+  function int entry_before(int last, int count, bit latest_event);
+    int seen = 0;
+    int newest = -1;
+    for (int i = last - 1; i >= 0; i--) begin
+      if (newest < 0) newest = i;
+      if (in_run(i)) continue;
+      seen++;
+      if (seen == count) return latest_event ? newest : i;
+      newest = -1;
+    end
+    return -1;
+  endfunction
+
+  // Later events of a run carry the BCID of its first.
+  function bit in_run(int i);
+    return i > 0 && model.done[i].coalesced && model.done[i-1].coalesced && model.done[i].header_bcid == model.done[i-1].header_bcid;
+  endfunction
+
+  function void raise_lower_bounds(int from);
+    for (int i = from; i < model.done.size(); i++) begin
+      chain_bounds(model.done[i], (i > 0) ? model.done[i-1].close_lb : 0);
+      check_window(model.done[i]);
+    end
+    model.last_tagged_close_lb = model.done[$].close_lb;
+  endfunction
+
+  function void lower_upper_bounds(int from);
+    for (int i = from; i >= 0; i--) begin
+      omr_exp_event other = model.done[i];
+      int held = other.pop_ub;
+      if (i + 1 < model.done.size()) other.close_ub = min_int(other.close_ub, model.done[i+1].pop_ub - 1);
+      other.pop_ub = min_int(other.pop_ub, other.close_ub - header_gap(other));
+      check_window(other);
+      if (i < from && other.pop_ub == held) break;
+    end
+  endfunction
+
+  function void check_window(omr_exp_event item);
+    omr_log::check(item.close_lb <= item.close_ub && item.pop_lb <= item.pop_ub,
+                   $sformatf("event L1ID %0d: the tag and FIFO decisions seen so far leave no clock for its close (%0d to %0d) or header (%0d to %0d)",
+                             item.l1id, item.close_lb, item.close_ub, item.pop_lb, item.pop_ub));
+  endfunction
+
+  // Nodes of the merge tree between a column and the builder. A link enters
+  // a node unless it is the last of its level with an even index.
+  function int tree_depth(int column);
+    int links = core_cols;
+    int link = column;
+    int depth = 0;
+    while (links > 1) begin
+      if (!(link == links - 1 && link % 2 == 0)) depth++;
+      link  = link / 2;
+      links = (links + 1) / 2;
+    end
+    return depth;
+  endfunction
+
+  // The earliest clock of the root beat with the token. The builder takes
+  // one root beat per clock from the clock after the header. Two words of one
+  // column may share a beat, and the token only behind a record of the last
+  // column, so the earliest schedule is found over every pairing.
+  function int token_beat_floor(omr_rx_event event_in, int slot, int header);
+    int counts[int];
+    int token_arrival = 0;
+    int before_last = header;  // beat of the word before the last one
+    int last = header;
+    int last_arrival = 0;
+    int last_column = -1;
+    int column_words = 0;
+    foreach (event_in.records[i]) counts[event_in.records[i].column]++;
+    for (int c = 0; c < core_cols; c++)
+      token_arrival = max_int(token_arrival, slot + 26 + 2 * core_rows + (counts.exists(c) ? counts[c] : 0) + tree_depth(c));
+    foreach (event_in.records[i]) begin
+      rx_record_t record = event_in.records[i];
+      int arrival;
+      int beat;
+      if (record.column != last_column) column_words = 0;
+      arrival = word_arrival(slot, record.column, record.core_row, column_words);
+      beat = max_int(last + 1, arrival);
+      if (record.column == last_column) beat = min_int(beat, max_int(max_int(before_last + 1, last_arrival), arrival));
+      before_last = last;
+      last = beat;
+      last_arrival = arrival;
+      last_column = record.column;
+      column_words++;
+    end
+    if (last_column == core_cols - 1) return min_int(max_int(last + 1, token_arrival), max_int(max_int(before_last + 1, last_arrival), token_arrival));
+    return max_int(last + 1, token_arrival);
+  endfunction
+
+  // A word of core row r with j words of its tag ahead in the column enters
+  // the end-of-column FIFO on the edge that ends clock S + 26 + CORE_ROWS +
+  // r + j at the earliest, and reaches the builder 1 + depth clocks later.
+  function int word_arrival(int slot, int column, int core_row, int ahead);
+    return slot + 27 + core_rows + core_row + ahead + tree_depth(column);
+  endfunction
+
+  // A core reads its entry for a tag no earlier than S + 25 + 2r + j, with
+  // j words of the tag ahead in its column, and the word then needs a clock
+  // per core down to the FIFO and 1 + depth clocks to the builder. The beat
+  // that holds the record is written no later than the close, and five
+  // clocks before its data block enters the block FIFO unless the trailer
+  // completes that block. The flush of a timed-out event releases its
+  // entries up to 16 clocks after the trailer can go out.
+  function void mark_triggered(omr_exp_event item, omr_rx_event event_in);
+    int slot = item.issue_lb;
+    if (!model.entries_at.exists(item.n)) return;
+    foreach (model.entries_at[item.n][i]) begin
+      omr_entry entry = model.entries_at[item.n][i];
+      int key;
+      int core_row;
+      int column;
+      int ahead = 0;
+      int beat_ub = item.close_ub;
+      if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
+      entry.triggered = 1;
+      entry.trig_l1id = item.l1id;
+      key = hit_key(entry.hits[0]);
+      column = key >> 16;
+      core_row = (key >> 8) & 8'hFF;
+      foreach (event_in.records[r]) begin
+        rx_record_t record = event_in.records[r];
+        int record_key = (record.column << 16) | (record.core_row << 8) | record.region;
+        if (record.column == column && record_key < key) ahead++;
+        if (record_key == key && record.last_block < event_in.data_take.size() - int'(event_in.partial))
+          beat_ub = min_int(beat_ub, event_in.data_take[record.last_block] - TRAILER_TO_LANE);
+      end
+      entry.read_lb = slot + 25 + 2 * core_row + ahead;
+      entry.release_ub = beat_ub - (core_rows - core_row) - 1 - tree_depth(column);
+      if (item.timeout) entry.release_ub = item.close_ub + 16;
+    end
   endfunction
 
   // Events of one run share the BCID of the first. ECR and BCR end a run,

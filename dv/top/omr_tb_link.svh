@@ -16,6 +16,7 @@ typedef struct {
   int region;
   bit [3:0] hit_map;
   bit [3:0][3:0] tot;
+  int last_block;  // data block that holds the last bit of the record
 } rx_record_t;
 
 typedef struct {
@@ -61,9 +62,15 @@ class omr_rx_event;
   bit tag_error;
   int header_crossing;
   int trailer_crossing;
-  int trailer_place;  // position of the trailer in the block FIFO order since reset
+  int header_place;  // position of the header in the block FIFO order since reset
+  int trailer_place;
   int trailer_taken;  // crossing in which a lane took the trailer from the FIFO
+  int header_take;  // latest clock in which a lane took the header
+  int trailer_take;  // latest clock in which a lane took the trailer
+  int close_floor;  // earliest entry into the block FIFO of the twelfth event block before the trailer
+  bit partial;  // the last data block is padded
   bit [63:0] data[$];
+  int data_take[$];  // latest clock in which a lane took each data block
   rx_record_t records[$];
   bit decode_ok;
   string decode_error;
@@ -185,8 +192,11 @@ class omr_link_rx;
   // BLOCK FIFO ORDER
   int fifo_places;  // blocks taken from the block FIFO since reset
   int fifo_taken[$];  // crossing in which each block was taken
-  int fifo_floor[$];  // earliest clock in which each block can have entered
-  int fifo_idle_crossing;  // latest crossing in which an active lane found the FIFO empty
+  int fifo_take_early[$];  // clocks in which a lane took each block, earliest and latest
+  int fifo_take_late[$];
+  int fifo_floor[$];  // earliest clock whose ending edge can have written each block
+  int fifo_idle_floor;  // the same for the block after the latest one an active lane did not find
+  int event_places[$];  // headers, data blocks and trailers, without service blocks
 
   function new(int chip, int skew_seed);
     chip_id = chip;
@@ -202,25 +212,50 @@ class omr_link_rx;
     in_event = 0;
     fifo_places = 0;
     fifo_taken.delete();
+    fifo_take_early.delete();
+    fifo_take_late.delete();
     fifo_floor.delete();
-    fifo_idle_crossing = 0;
+    fifo_idle_floor = 0;
+    event_places.delete();
   endfunction
 
-  function int entered_after(int place);
-    if (place < 0 || place >= fifo_places) return 0;
-    return fifo_floor[place];
-  endfunction
-
-  // A block enters the FIFO after the FIFO was last found empty, after the
-  // block BLOCK_FIFO_DEPTH places ahead of it was taken, and at least a
-  // clock after the block before it.
-  function void take_fifo_block(rx_block_t block);
-    int floor = PHASES * fifo_idle_crossing;
+  // A block enters the FIFO after the clock in which a lane took the block
+  // BLOCK_FIFO_DEPTH places ahead of it, at least a clock after the block
+  // before it, and no earlier than two clocks before an active lane last
+  // found the FIFO empty.
+  function void take_fifo_block(rx_block_t block, int lane);
+    int floor = fifo_idle_floor;
+    int early;
+    int late;
+    take_clocks(block, lane, early, late);
     if (fifo_places > 0) floor = max_int(floor, fifo_floor[fifo_places-1] + 1);
-    if (fifo_places >= BLOCK_FIFO_DEPTH) floor = max_int(floor, PHASES * fifo_taken[fifo_places-BLOCK_FIFO_DEPTH] + 1);
+    if (fifo_places >= BLOCK_FIFO_DEPTH) floor = max_int(floor, fifo_take_early[fifo_places-BLOCK_FIFO_DEPTH] + 1);
     fifo_taken.push_back(taken_crossing(block));
+    fifo_take_early.push_back(early);
+    fifo_take_late.push_back(late);
     fifo_floor.push_back(floor);
     fifo_places++;
+  endfunction
+
+  // Lane j takes its block in phase 1 + j of the crossing of its slot. A
+  // block the receiver could not place in a slot may have gone in any phase.
+  function void take_clocks(rx_block_t block, int lane, output int early, output int late);
+    int crossing = taken_crossing(block);
+    if (block.slot >= 0) begin
+      early = PHASES * crossing + 1 + lane;
+      late  = early;
+    end else begin
+      early = PHASES * crossing;
+      late  = PHASES * crossing + PHASES - 1;
+    end
+  endfunction
+
+  // The twelfth event block before the latest one, which the close of the
+  // event that the latest one ends follows.
+  function int close_floor();
+    int index = event_places.size() - 1 - CLOSE_BLOCKS;
+    if (index < 0) return 0;
+    return fifo_floor[event_places[index]];
   endfunction
 
   // Slot k takes its blocks in crossing floor(66k/32).
@@ -307,8 +342,11 @@ class omr_link_rx;
         idle_blocks++;
         omr_log::check(slot_blocks[i].payload == idle_payload(), $sformatf("link rx: idle block %h", slot_blocks[i].payload));
         if (i < active) begin
+          int early;
+          int late;
           idle_seen = 1;
-          fifo_idle_crossing = taken_crossing(slot_blocks[i]);
+          take_clocks(slot_blocks[i], i, early, late);
+          fifo_idle_floor = max_int(fifo_idle_floor, early - 2);
         end
         continue;
       end
@@ -319,7 +357,7 @@ class omr_link_rx;
       // Lanes may take their blocks on different clocks of a slot, so a later
       // lane can carry a block that arrived after an earlier lane went idle.
       if (idle_seen) late_lane_blocks++;
-      take_fifo_block(slot_blocks[i]);
+      take_fifo_block(slot_blocks[i], i);
       deliver(slot_blocks[i]);
     end
   endfunction
@@ -328,8 +366,11 @@ class omr_link_rx;
     bit [63:0] p = block.payload;
     if (!block.control) begin
       data_blocks++;
-      if (in_event) current.data.push_back(p);
-      else omr_log::error($sformatf("link rx: data block %h outside an event", p));
+      event_places.push_back(fifo_places - 1);
+      if (in_event) begin
+        current.data.push_back(p);
+        current.data_take.push_back(fifo_take_late[fifo_places-1]);
+      end else omr_log::error($sformatf("link rx: data block %h outside an event", p));
       return;
     end
     control_blocks++;
@@ -346,6 +387,9 @@ class omr_link_rx;
         current.coalesced = p[12];
         current.lost = p[11];
         current.header_crossing = block.crossing;
+        current.header_place = fifo_places - 1;
+        current.header_take = fifo_take_late[fifo_places-1];
+        event_places.push_back(fifo_places - 1);
         omr_log::check(p[10:0] == '0, $sformatf("link rx: header with nonzero reserved bits %h", p));
         in_event = 1;
       end
@@ -363,8 +407,11 @@ class omr_link_rx;
         current.stale = p[17];
         current.tag_error = p[16];
         current.trailer_crossing = block.crossing;
+        event_places.push_back(fifo_places - 1);
         current.trailer_place = fifo_places - 1;
         current.trailer_taken = fifo_taken[fifo_places-1];
+        current.trailer_take = fifo_take_late[fifo_places-1];
+        current.close_floor = close_floor();
         omr_log::check(p[15:0] == '0, $sformatf("link rx: trailer with nonzero reserved bits %h", p));
         decode_records(current);
         events.push_back(current);
@@ -445,8 +492,10 @@ class omr_link_rx;
       record.hit_map = 4'(take(event_in, position, 4));
       record.tot = '0;
       for (int p = 0; p < 4; p++) if (record.hit_map[p]) record.tot[p] = 4'(take(event_in, position, 4));
+      record.last_block = (position - 1) / 64;
       event_in.records.push_back(record);
     end
+    event_in.partial = (position % 64) != 0;
     if (position > total) begin
       event_in.decode_ok = 0;
       event_in.decode_error = $sformatf("records need %0d bits, data blocks hold %0d", position, total);

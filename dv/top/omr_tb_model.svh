@@ -32,8 +32,8 @@ class omr_entry;
   int alloc;  // -1 unresolved, 0 lost, 1 allocated, 2 may be allocated
   bit triggered;
   int trig_l1id;
-  int trig_issue;
-  int release_ub;  // clocks, the latest close of its event
+  int read_lb;  // clocks, the earliest read of a triggered entry
+  int release_ub;  // clocks, the latest
   int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
   int assoc_lb;
   int assoc_ub;
@@ -66,7 +66,12 @@ class omr_exp_event;
   bit truncated;
   bit duplicate;
   bit timeout;
-  int pop_lb;  // clocks, the close of the event before
+  int pop_lb;  // clocks, the builder takes the descriptor and writes the header
+  int pop_ub;
+  int close_seen_lb;  // bounds learnt from the tag and FIFO decisions of later events
+  int pop_seen_lb;
+  int header_bcid;
+  omr_rx_event rx;
   int recovery;  // 0 none, 1 timed out, 2 closed by the flush, 3 empty in the flush window
 endclass
 
@@ -586,9 +591,9 @@ class omr_model;
   // OCCUPANCY
   // The first crossing whose leading edges may find the entry free (low) and
   // the first whose edges certainly do (high). A triggered entry is read no
-  // earlier than TOKEN_DELAY clocks after its trigger reached the column
-  // head, in phase 3 of the crossing after the issue, so from crossing
-  // issue + 3 on, and no later than the close of its event.
+  // earlier than its core can have taken the token and no later than the
+  // builder took its record. An entry released on the edge that ends clock t
+  // is free for the edges of the crossing whose strobe clock follows t.
   function void release_bounds(omr_entry entry, output int low, output int high);
     if (entry.assoc == 1) begin
       low  = entry.assoc_lb - 1;
@@ -596,8 +601,8 @@ class omr_model;
       return;
     end
     if (entry.triggered) begin
-      low  = entry.trig_issue + 3;
-      high = floor_div(entry.release_ub, PHASES) + 1;
+      low  = floor_div(entry.read_lb + 1, PHASES);
+      high = floor_div(entry.release_ub + 1, PHASES);
     end else begin
       low  = expiry_free(entry.m, 0);
       high = expiry_free(entry.m, 1);
@@ -626,6 +631,18 @@ class omr_model;
     if (entry.alloc != 0) region_live[entry.region].push_back(entry);
     if (entry.alloc == 0) lost_certain += entry.hits.size();
     if (entry.alloc == 2) lost_maybe += entry.hits.size();
+    if (omr_log::verbose && entry.alloc == 2) begin
+      string text = $sformatf("edge of crossing %0d in region %0d: %0d of %0d entries certainly held, open releases", entry.m, entry.region, certain, possible);
+      foreach (region_live[entry.region][i]) begin
+        omr_entry other = region_live[entry.region][i];
+        int low;
+        int high;
+        if (other == entry) continue;
+        release_bounds(other, low, high);
+        if (low <= entry.m || other.alloc != 1) text = {text, $sformatf(" %0d to %0d", low, high)};
+      end
+      omr_log::debug(text);
+    end
   endfunction
 
   function void associate(omr_entry entry);
@@ -726,18 +743,6 @@ class omr_model;
         hits[entry.moved_in[j].row*cols+entry.moved_in[j].col] = slot;
       end
       hits_in_triggered += entry.hits.size();
-    end
-  endfunction
-
-  function void mark_triggered(omr_exp_event item);
-    if (!entries_at.exists(item.n)) return;
-    foreach (entries_at[item.n][i]) begin
-      omr_entry entry = entries_at[item.n][i];
-      if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
-      entry.triggered = 1;
-      entry.trig_l1id = item.l1id;
-      entry.trig_issue = item.c + 3 + item.k;
-      entry.release_ub = item.close_ub;
     end
   endfunction
 

@@ -23,9 +23,11 @@ localparam int OPEN_LOSS_PERCENT = 1;  // of the hits checked
 localparam int OPEN_EMPTY_PERCENT = 5;  // of the events checked
 localparam int OPEN_OTHER_PERCENT = 2;  // of the hits checked, in every test
 
-// Blocks ahead of a trailer that may still be on their way to the block FIFO
-// when its tag is released
-localparam int CLOSE_PLACES = 8;
+// The close of an event follows the entry into the block FIFO of this event
+// block before its trailer, service blocks not counted.
+localparam int CLOSE_BLOCKS = 12;
+// clocks from writing a header or trailer to the earliest lane that can take it
+localparam int TRAILER_TO_LANE = 8;
 
 class omr_log;
   static int checks;
