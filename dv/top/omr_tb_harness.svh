@@ -255,6 +255,14 @@
     return env.source.schedule_trigger(n, env.model.latency_now(), tag);
   endfunction
 
+  // Every pixel fires in crossing n. Its event codes into about 400 blocks,
+  // more than the block FIFO holds, so on one lane the builder cannot close
+  // it before the FIFO has sent some 140 of them.
+  function automatic void hit_every_pixel(int n, int length);
+    for (int r = 0; r < PIXEL_ROWS; r++)
+      for (int c = 0; c < PIXEL_COLS; c++) void'(hit_at(r, c, n, length));
+  endfunction
+
   task automatic drain(int limit = 8000);
     int start = env.crossing;
     while ((!env.idle() || env.sensor.busy()) && env.crossing < start + limit) @(posedge bx_clk);

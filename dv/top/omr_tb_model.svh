@@ -35,8 +35,8 @@ class omr_entry;
   int read_lb;  // clocks, the earliest read of a triggered entry
   int release_ub;  // clocks, the latest
   int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
-  int assoc_lb;
-  int assoc_ub;
+  int assoc_lb;  // earliest crossing of a move that may empty it
+  int assoc_free;  // first crossing whose edges find it emptied by association
 endclass
 
 class omr_exp_event;
@@ -596,8 +596,8 @@ class omr_model;
   // is free for the edges of the crossing whose strobe clock follows t.
   function void release_bounds(omr_entry entry, output int low, output int high);
     if (entry.assoc == 1) begin
-      low  = entry.assoc_lb - 1;
-      high = entry.assoc_ub + 2;
+      low  = entry.assoc_free - 1;
+      high = entry.assoc_free + 1;
       return;
     end
     if (entry.triggered) begin
@@ -685,7 +685,7 @@ class omr_model;
     if (small_hits.size() == entry.hits.size()) begin
       entry.assoc = sure ? 1 : 2;
       entry.assoc_lb = entry.m + shortest;
-      entry.assoc_ub = known_ub + 2;
+      entry.assoc_free = max_int(entry.m + longest, previous.m + threshold) + 1;
     end
   endfunction
 

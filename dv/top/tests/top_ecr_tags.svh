@@ -1,7 +1,13 @@
-  // Large events on one lane keep every tag busy while triggers keep coming.
-  task automatic flood(int first, int crossings, int hits_per_crossing, int ecr_offset);
+  // An event with a hit on every pixel fills the block FIFO and holds the
+  // builder, for about 300 crossings on one lane and 70 on four. Behind it a
+  // trigger in every crossing takes the other tags, and the ECR falls while
+  // all of them are in flight. The storm ends before the large event can
+  // close, so no tag or descriptor is freed while a decision is made.
+  task automatic flood(int crossings, int hits_per_crossing, int ecr_offset);
+    int first = env.crossing + 30;
     int ecr_slot = -1;
-    for (int n = first; n < first + crossings; n++)
+    hit_every_pixel(first, 2);
+    for (int n = first + 1; n < first + crossings; n++)
       for (int i = 0; i < hits_per_crossing; i++) void'(hit_at(int'(urand(PIXEL_ROWS)), int'(urand(PIXEL_COLS)), n, urand_between(1, 6)));
     for (int slot = env.source.current_slot + 1; slot < env.source.current_slot + 200 && ecr_slot < 0; slot++)
       if (env.source.slot_last_crossing(slot) - env.model.latency_now() >= first + ecr_offset) ecr_slot = slot;
@@ -14,8 +20,6 @@
     int dry = 0;
     bench_start();
     wait_lock();
-    // about four held entries per region on average, so some regions fill
-    env.buffer_pressure = 1;
     env.tag_pressure = 1;
     write_reg(REG_MARKER_PERIOD, 64);
     write_reg(REG_LINK, 0);
@@ -23,7 +27,7 @@
     while (env.link.lane_mode != 0 && env.crossing < 3000) @(posedge bx_clk);
     omr_log::check(env.link.lane_mode == 0, "lane mode one never reached the link");
 
-    flood(env.crossing + 30, 72, 60, 48);
+    flood(72, 2, 48);
     wait_crossings(200);
     empty_before = env.model.empty_events;
     drain(12000);
@@ -36,7 +40,7 @@
     omr_log::check(dry > 0, "no event just before the ECR found the tag pool dry");
 
     write_reg(REG_LINK, 2);
-    flood(env.crossing + 30, 60, 40, 20);
+    flood(56, 2, 44);
     drain(12000);
     read_counters();
     drain();
