@@ -758,6 +758,7 @@ class omr_env;
         code = hits[index].hit.code(model.now);
         if (!hits[index].hit.fuzzy && !event_in.stale && code >= 0 && plant_now("tot")) code = (code + 1) % 16;
         hits[index].hit.seen++;
+        hits[index].hit.seen_l1id = event_in.l1id;
         omr_log::check(hits[index].hit.seen == 1, $sformatf("%s: hit at row %0d column %0d appears again", name, row, col));
         if (!hits[index].must) model.hits_may_seen++;
         if (!hits[index].hit.fuzzy && !event_in.stale)

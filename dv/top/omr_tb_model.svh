@@ -10,6 +10,7 @@ class omr_hit;
   int moved;    // 0 stays, 1 moved to the previous crossing, 2 may have moved
   bit fuzzy;    // configuration changed around the hit
   int seen;
+  int seen_l1id;
   omr_entry home;
 
   function int code(int now);
@@ -316,6 +317,7 @@ class omr_model;
       latency_write_d.push_back(d);
       return;
     end
+    if (addr == REG_FRONTEND && ((regs[addr] ^ data) & 16'h01F0) != 0) tw_written(d, data & 16'h01FF);
     regs[addr] = 16'(data) & reg_mask(addr);
     if (addr == REG_LINK && regs[addr] == 3) regs[addr] = 2;
     if (addr >= REG_PIX_COLS_0 && addr <= REG_PIX_COLS_3)
@@ -689,12 +691,71 @@ class omr_model;
     end
   endfunction
 
+  // Writes of the time-walk fields known when a pair is resolved, after the
+  // setting its later entry was stamped with.
+  function void associate_later_writes(omr_entry entry);
+    omr_entry previous = null;
+    for (int i = region_next[entry.region] - 1; i >= 0; i--) begin
+      if (region_entries[entry.region][i].m == entry.m - 1) previous = region_entries[entry.region][i];
+      if (region_entries[entry.region][i].m < entry.m - 1) break;
+    end
+    if (previous == null) return;
+    for (int i = 1; i < frontend_hist.size(); i++) begin
+      history_t item = frontend_hist[i];
+      if (item.crossing < entry.m - 5 || ((item.value ^ frontend_hist[i-1].value) & 16'h01F0) == 0) continue;
+      if (expiry_free(previous.m, 1) <= item.crossing + 1) continue;
+      tw_widen(entry, previous, item.crossing, frontend_hist[i-1].value);
+      tw_widen(entry, previous, item.crossing, item.value);
+    end
+  endfunction
+
+  // A write of tw_enable or tw_threshold acts on every pair of entries still
+  // waiting, from the clock it takes effect, at the latest five crossings
+  // after its decision. A hit that did not move under the older setting may
+  // move under the newer one, so it becomes optional in both events, and the
+  // entry it leaves may be emptied from the crossing after the decision.
+  // Entries resolved later take the writes known by then into account.
+  function void tw_written(int d, int frontend);
+    foreach (region_entries[region])
+      for (int i = 1; i < region_next[region]; i++) begin
+        omr_entry entry = region_entries[region][i];
+        omr_entry previous = region_entries[region][i-1];
+        if (entry.m < d - max_latency - int'(EXPIRY_MARGIN) - 6 || previous.m != entry.m - 1) continue;
+        if (expiry_free(previous.m, 1) <= d + 1) continue;
+        tw_widen(entry, previous, d, frontend);
+      end
+  endfunction
+
+  function void tw_widen(omr_entry entry, omr_entry previous, int d, int frontend);
+    int threshold = (frontend >> 5) & 15;
+    bit has_large = 0;
+    bit emptied = 1;
+    if (!frontend[4] || entry.alloc == 0 || previous.alloc == 0 || entry.assoc == 1 || entry.triggered || previous.triggered) return;
+    foreach (previous.hits[i]) if (previous.hits[i].count(now) > threshold) has_large = 1;
+    foreach (previous.moved_in[i]) if (previous.moved_in[i].count(now) > threshold) has_large = 1;
+    if (!has_large) return;
+    foreach (entry.hits[i]) begin
+      omr_hit hit = entry.hits[i];
+      int code = hit.code(now);
+      if (hit.moved == 0 && hit.length >= 0 && code >= 0 && code <= threshold) begin
+        hit.moved = 2;
+        previous.moved_in.push_back(hit);
+      end
+      if (hit.moved == 0) emptied = 0;
+    end
+    if (emptied && entry.assoc == 0) begin
+      entry.assoc = 2;
+      entry.assoc_lb = d + 1;
+    end
+  endfunction
+
   function void resolve_region(int region, int upto);
     while (region_next[region] < region_entries[region].size()) begin
       omr_entry entry = region_entries[region][region_next[region]];
       if (entry.m > upto) break;
       allocate(entry);
       associate(entry);
+      associate_later_writes(entry);
       region_next[region]++;
     end
   endfunction

@@ -26,6 +26,35 @@
     drain();
   endtask
 
+  // A threshold write acts on a pair that is still waiting, so a hit that
+  // was not small under the old threshold moves once it is under the new one.
+  task automatic threshold_write();
+    int row = 2 * int'(urand(PIXEL_ROWS / 2));
+    int col = 2 * int'(urand(PIXEL_COLS / 2));
+    int n;
+    int large_l1id = -1;
+    omr_hit small_hit = null;
+    write_reg(REG_LATENCY, 60);
+    write_reg(REG_FRONTEND, (2 << 5) | (1 << 4) | 15);
+    n = env.crossing + 10;
+    void'(hit_at(row, col, n, 10));
+    void'(hit_at(row + 1, col + 1, n + 1, 4));
+    void'(trigger_at(n));
+    void'(trigger_at(n + 1));
+    wait_until_crossing(n + 8);
+    write_reg(REG_FRONTEND, (6 << 5) | (1 << 4) | 15);
+    omr_log::check(env.crossing < n + 50, "threshold write: decided after the pair was triggered");
+    wait_crossings(100);
+    drain();
+    foreach (env.model.done[i]) if (env.model.done[i].n == n && !env.model.done[i].empty) large_l1id = env.model.done[i].l1id;
+    foreach (env.model.entries_at[n+1][i])
+      foreach (env.model.entries_at[n+1][i].hits[j])
+        if (env.model.entries_at[n+1][i].hits[j].row == row + 1 && env.model.entries_at[n+1][i].hits[j].col == col + 1)
+          small_hit = env.model.entries_at[n+1][i].hits[j];
+    omr_log::check(small_hit != null && large_l1id >= 0 && small_hit.seen == 1 && small_hit.seen_l1id == large_l1id,
+                   "threshold write: the hit of ToT 4 did not move into the event of the large hit after the threshold went from 2 to 6");
+  endtask
+
   task automatic test_dr2();
     bench_start();
     wait_lock();
@@ -35,6 +64,7 @@
     threshold_pairs(1, 1);
     threshold_pairs(8, 1);
     threshold_pairs(5, 0);
+    threshold_write();
     read_counters();
     drain();
     finish_test(200);
