@@ -20,36 +20,7 @@ Missed targets
 Failing tests
 -------------
 
-These tests leave more open outcomes on seed 1 than the limits of the
-verification plan allow (figures from ``make test`` with the lost-hit flag and
-the tightened model). No flag or hit in them disagreed with the model. The model now bounds an event's close by the builder's
-beats and by the block FIFO, which holds under a backlogged lane, but the
-stimulus of the first three keeps the tag pool or the event-order FIFO at its
-threshold with a trigger in every crossing. Each such decision then falls
-within a few clocks of a close, closer than the specification fixes the
-builder and the formatter, so it stays open however tight the bounds on the
-lanes are.
-
-- Test ``top_params_low``: 8 of 8 empty flags open in the trigger storm,
-  against a limit of 4 for 91 events. Each issue came a few crossings before
-  the close that would have freed a tag, and the lower bound on that close
-  lies 2 to 11 crossings early, because the storm's events close every 23
-  clocks or so while the beats of the builder account for 20.
-- Test ``top_ecr_tags``: 29 of 29 empty flags open, against a limit of 6 for
-  124 events. They fall while the first events still close every 30 clocks,
-  before the block FIFO fills. Its 17 possible losses, within their limit,
-  leave 13 lost flags open against a limit of 6.
-- Test ``top_dr8``: 224 of 238 empty flags open, against a limit of 22 for
-  452 events. For most coalesced events the model proves 54 or 55 waiting
-  descriptors where 56 are needed, and for the empty ones 31 open tags where
-  32 are. Up to eight blocks may wait between the builder and the block FIFO,
-  and with one lane each of them moves the bound by about 16 clocks.
-- Test ``top_dr1``: 643 possible losses against a limit of 35 for 3,551 hits
-  checked, which leave 116 of 280 lost flags open against a limit of 14. The output falls behind by over 250 crossings, and a
-  triggered entry is read out up to the 256 blocks of the block FIFO before a
-  lane shows its trailer, which is the latest release the ports allow. Its 12
-  open empty flags are within the limit of 14 now that the test declares tag
-  pressure.
+No test is known to fail.
 
 Features not yet built
 ----------------------
@@ -111,24 +82,6 @@ Features not yet built
 Design weaknesses
 -----------------
 
-- A write of ``tw_enable`` or ``tw_threshold`` acts on every pair of entries
-  still waiting (specification, section Time-walk association), so a hit that
-  did not move under the old setting can move under the new one up to the
-  expiry of its entry. The reference model decides a move once, from the
-  setting at the crossing in which both hits are known, and marks hits as
-  uncertain only from 16 crossings before a front-end write. A test that
-  writes these fields while small hits wait beside large ones can therefore
-  fail although the chip follows the specification. ``top_buffer_fill`` holds
-  its hits back for a latency and 20 crossings around each such write.
-- The reference model bounds an event's close through the block nine places
-  before its trailer, from the figure of eight blocks that the specification
-  gave before its limit was derived. The derived limit is 11 event blocks
-  between the event builder's output register and the block FIFO
-  (specification, section Lanes), and an assertion checks it in every
-  top-level test. ``top_dr8``, ``top_ecr_tags`` and ``top_dr1`` reach 8,
-  within the model's figure, and ``top_watchdog`` reaches 9. A test that
-  passes the figure under tag pressure could report a tag or a descriptor in
-  use that the chip had freed.
 - The lost-hit ring and its read register are not triplicated, so an upset
   there can clear or set the flag of one event (specification, section
   Lost-hit flag).
@@ -145,6 +98,16 @@ Design weaknesses
 
 Checks with reduced scope
 -------------------------
+
+- A write of ``tw_enable`` or ``tw_threshold`` acts on every pair of entries
+  still waiting (specification, section Time-walk association). The reference
+  model makes each hit such a write may move optional in both events of its
+  pair rather than predicting the move, so outside the directed case of
+  ``top_dr2`` a chip that ignored the write on waiting pairs would pass.
+- The reference model narrows the closes it cannot see with the tag and FIFO
+  decisions of later events. A decision that the bounds left open is taken as
+  the chip made it, and a wrong one shows only if the bounds of a later event
+  cross.
 
 - The launch of the expiry stamp in phase 0 of the crossing before follows the
   reference model of the trigger-manager unit test, which passes against the

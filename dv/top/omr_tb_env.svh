@@ -423,7 +423,7 @@ class omr_env;
   // can be taken from the third clock after. A descriptor occupies its entry
   // in the event-order FIFO up to the clock in which the builder takes it and
   // writes the header, no earlier than the clock after the close of the event
-  // before. A run is one entry, taken with its first event.
+  // before. A run is one entry.
   function int check_tags(omr_exp_event item, omr_rx_event event_in, string name);
     int open_low = 0;
     int open_high = 0;
