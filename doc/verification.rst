@@ -206,7 +206,7 @@ The specification bounds a read or a close from above only through the lanes,
 so behind a full block FIFO or a busy merge tree the window of an entry or a
 close spans the whole backlog. A trigger in every crossing then puts each tag,
 descriptor and buffer decision within a few clocks of a close or a read, and
-no bound can judge it. Three tests therefore keep their findings but shape
+no bound can judge it. Four tests therefore keep their findings but shape
 their traffic so that no decision falls inside such a window.
 
 - ``top_dr1`` sends its hits in core row 0 and a trigger in every crossing in
@@ -216,8 +216,8 @@ their traffic so that no decision falls inside such a window.
   lose their edges for certain. Its hits fall in two core columns, which keeps
   events small enough that the tag pool and the block FIFO never fill, so it
   declares buffer pressure only.
-- ``top_dr8`` and ``top_ecr_tags`` put an event with a hit on every pixel
-  ahead of their trigger storms. Its 400 blocks fill the block FIFO, so the
+- ``top_dr8``, ``top_ecr_tags`` and the trigger storm of ``top_params_low``
+  put an event with a hit on every pixel ahead of their trigger storms. Its 400 blocks fill the block FIFO, so the
   builder cannot close it until a lane has sent some 140 of them, about 300
   crossings on one lane and 70 on four. Every later event waits behind it, and
   the storm ends well before that close, so each tag and descriptor decision
@@ -226,7 +226,8 @@ their traffic so that no decision falls inside such a window.
   coalesced runs, and drains them on four lanes. ``top_ecr_tags`` keeps its
   ECR while every tag is in flight, once on one lane and once on four. Its
   storms now carry two random hits per crossing, so it no longer fills region
-  buffers.
+  buffers. The storm of ``top_params_low`` runs its eight tags dry on one lane
+  with four hits per crossing.
 
 A lost flag is open only when an edge of one of the two crossings it reads
 meets a region whose entries lie between their bounds, and it is counted once
@@ -255,7 +256,9 @@ missing.
 We ran every top-level test of ``make test`` once on seed 1 with
 ``scripts/run_test.sh``, the runner of ``make test``, without coverage, against
 the RTL and the model described above. All 29 passed, and no flag or hit
-disagreed with the model. ``top_large`` and ``top_large_event`` of ``make
+disagreed with the model. ``top_params_low`` and ``top_params_high`` were run
+again after the storm of ``top_params_low`` was reshaped, and the table gives
+that run. ``top_large`` and ``top_large_event`` of ``make
 test-top`` were not run. The table gives every test that declares pressure or
 left an outcome open or a lost flag required, and the other 13
 left none open and forbade every lost flag. Hits across latency writes, which
@@ -274,12 +277,12 @@ configuration writes.
      - Lost flags required, forbidden, open
      - Other optional hits
    * - ``top_params_low``
-     - 91
-     - 1,045
-     - 0 (10)
-     - 4 of 8 empty (4)
-     - 4, 87, 0 (4)
-     - 0 (20)
+     - 92
+     - 4,745
+     - 0 (47)
+     - 0 of 13 empty (4)
+     - 4, 88, 0 (4)
+     - 0 (94)
    * - ``top_ecr_tags``
      - 120
      - 8,307

@@ -17,8 +17,9 @@
     omr_log::check(env.model.lost_certain > lost_before, "buffer fill: no leading edge found the buffer full");
   endtask
 
-  // A trigger in every crossing with large events on one lane fills the block
-  // FIFO, so events stay open until the tag pool runs dry.
+  // An event with a hit on every pixel fills the block FIFO of one lane, so
+  // the events of a trigger in every crossing behind it stay open and the tag
+  // pool runs dry long before that event can close.
   task automatic params_storm(int crossings, int hits_per_crossing);
     int first;
     int empty_before = env.model.empty_events;
@@ -27,6 +28,8 @@
     write_reg(REG_LINK, 0);
     while (env.link.lane_mode != 0) @(posedge bx_clk);
     first = env.crossing + 30;
+    hit_every_pixel(first - 1, 2);
+    void'(trigger_at(first - 1));
     for (int n = first; n < first + crossings; n++) begin
       for (int i = 0; i < hits_per_crossing; i++) void'(hit_at(int'(urand(PIXEL_ROWS)), int'(urand(PIXEL_COLS)), n, urand_between(3, 8)));
       void'(trigger_at(n));
@@ -56,7 +59,7 @@
     params_latency(60, triggers);
     params_fill(24);
     // The event-order FIFO coalesces before 64 tags are in use.
-    if (NUM_TAGS < 32) params_storm(20, 36);
+    if (NUM_TAGS < 32) params_storm(20, 4);
     params_latency(5, 12);
     params_latency(MAX_LATENCY + 100, 6);
     params_latency(MIN_LATENCY, 6);
