@@ -145,9 +145,10 @@ move under the older setting but is small beside a large hit under the newer
 one is therefore optional in both events, and its entry may be free from the
 crossing after the write if the move can empty it. ``top_dr2`` checks one such
 move in full: a hit of ToT 4 waits beside one of ToT 10 while the threshold
-goes from 2 to 6, and must appear in the event of the larger hit. The hits of a crossing before a latency write whose trigger is decided
-after the write are optional too, and so is every hit of an event whose
-trigger is decided from one crossing before the write to five after it.
+goes from 2 to 6, and must appear in the event of the larger hit. The hits of
+a crossing before a latency write whose trigger is decided after the write are
+optional too, and so is every hit of an event whose trigger is decided from
+one crossing before the write to five after it.
 
 A test that leaves too many outcomes open would pass without checking them, so
 the summary at the end of every top-level test prints the counts and fails the
@@ -217,17 +218,17 @@ their traffic so that no decision falls inside such a window.
   events small enough that the tag pool and the block FIFO never fill, so it
   declares buffer pressure only.
 - ``top_dr8``, ``top_ecr_tags`` and the trigger storm of ``top_params_low``
-  put an event with a hit on every pixel ahead of their trigger storms. Its 400 blocks fill the block FIFO, so the
-  builder cannot close it until a lane has sent some 140 of them, about 300
-  crossings on one lane and 70 on four. Every later event waits behind it, and
+  put an event with a hit on every pixel ahead of their trigger storms. Its
+  400 blocks fill the block FIFO, so the builder cannot close it until a lane
+  has sent some 140 of them, about 300 crossings on one lane and 70 on four. Every later event waits behind it, and
   the storm ends well before that close, so each tag and descriptor decision
   falls while the large event certainly holds the readout. ``top_dr8`` runs
   two such rounds, each with four ECR and three BCR frames among its
   coalesced runs, and drains them on four lanes. ``top_ecr_tags`` keeps its
   ECR while every tag is in flight, once on one lane and once on four. Its
-  storms now carry two random hits per crossing, so it no longer fills region
-  buffers. The storm of ``top_params_low`` runs its eight tags dry on one lane
-  with four hits per crossing.
+  storms carry two random hits per crossing and fill no region buffer. The
+  storm of ``top_params_low`` runs its eight tags dry on one lane with four
+  hits per crossing.
 
 A lost flag is open only when an edge of one of the two crossings it reads
 meets a region whose entries lie between their bounds, and it is counted once
@@ -248,8 +249,8 @@ before its decision to 5 after open, and one of the pixels those from 1 before
 to 14 after. A time-walk move is open only when its decision may fall on the
 clock its earlier entry is triggered or expires, at least ``MIN_LATENCY``
 crossings after that entry, or when a write of the time-walk fields meets the
-pair while it waits. A test checks hits over hundreds of crossings, so
-these should stay below 2 % with or without pressure. Hits across a latency
+pair while it waits. A test checks hits over hundreds of crossings, so these
+should stay below 2 % with or without pressure. Hits across a latency
 write are not limited, because the specification lets every one of them be
 missing.
 
@@ -258,10 +259,10 @@ We ran every top-level test of ``make test`` once on seed 1 with
 the RTL and the model described above. All 29 passed, and no flag or hit
 disagreed with the model. ``top_params_low`` and ``top_params_high`` were run
 again after the storm of ``top_params_low`` was reshaped, and the table gives
-that run. ``top_large`` and ``top_large_event`` of ``make
-test-top`` were not run. The table gives every test that declares pressure or
-left an outcome open or a lost flag required, and the other 13
-left none open and forbade every lost flag. Hits across latency writes, which
+that run. ``top_large`` and ``top_large_event`` of ``make test-top`` were not
+run. The table gives every test that declares pressure or left an outcome open
+or a lost flag required, and the other 13 left none open and forbade every
+lost flag. Hits across latency writes, which
 are not limited, number 265 in ``top_dr7``, 514 in ``top_lf2`` and 92 in
 ``top_reset``, and the same three tests leave 1, 4 and 1 lost flags open after
 configuration writes.
