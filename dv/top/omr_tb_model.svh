@@ -10,6 +10,7 @@ class omr_hit;
   int moved;    // 0 stays, 1 moved to the previous crossing, 2 may have moved
   bit fuzzy;    // configuration changed around the hit
   int seen;
+  int seen_l1id;
   omr_entry home;
 
   function int code(int now);
@@ -32,11 +33,11 @@ class omr_entry;
   int alloc;  // -1 unresolved, 0 lost, 1 allocated, 2 may be allocated
   bit triggered;
   int trig_l1id;
-  int trig_issue;
-  int release_ub;  // clocks, the latest close of its event
+  int read_lb;  // clocks, the earliest read of a triggered entry
+  int release_ub;  // clocks, the latest
   int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
-  int assoc_lb;
-  int assoc_ub;
+  int assoc_lb;  // earliest crossing of a move that may empty it
+  int assoc_free;  // first crossing whose edges find it emptied by association
 endclass
 
 class omr_exp_event;
@@ -66,7 +67,12 @@ class omr_exp_event;
   bit truncated;
   bit duplicate;
   bit timeout;
-  int pop_lb;  // clocks, the close of the event before
+  int pop_lb;  // clocks, the builder takes the descriptor and writes the header
+  int pop_ub;
+  int close_seen_lb;  // bounds learnt from the tag and FIFO decisions of later events
+  int pop_seen_lb;
+  int header_bcid;
+  omr_rx_event rx;
   int recovery;  // 0 none, 1 timed out, 2 closed by the flush, 3 empty in the flush window
 endclass
 
@@ -311,6 +317,7 @@ class omr_model;
       latency_write_d.push_back(d);
       return;
     end
+    if (addr == REG_FRONTEND && ((regs[addr] ^ data) & 16'h01F0) != 0) tw_written(d, data & 16'h01FF);
     regs[addr] = 16'(data) & reg_mask(addr);
     if (addr == REG_LINK && regs[addr] == 3) regs[addr] = 2;
     if (addr >= REG_PIX_COLS_0 && addr <= REG_PIX_COLS_3)
@@ -586,18 +593,18 @@ class omr_model;
   // OCCUPANCY
   // The first crossing whose leading edges may find the entry free (low) and
   // the first whose edges certainly do (high). A triggered entry is read no
-  // earlier than TOKEN_DELAY clocks after its trigger reached the column
-  // head, in phase 3 of the crossing after the issue, so from crossing
-  // issue + 3 on, and no later than the close of its event.
+  // earlier than its core can have taken the token and no later than the
+  // builder took its record. An entry released on the edge that ends clock t
+  // is free for the edges of the crossing whose strobe clock follows t.
   function void release_bounds(omr_entry entry, output int low, output int high);
     if (entry.assoc == 1) begin
-      low  = entry.assoc_lb - 1;
-      high = entry.assoc_ub + 2;
+      low  = entry.assoc_free - 1;
+      high = entry.assoc_free + 1;
       return;
     end
     if (entry.triggered) begin
-      low  = entry.trig_issue + 3;
-      high = floor_div(entry.release_ub, PHASES) + 1;
+      low  = floor_div(entry.read_lb + 1, PHASES);
+      high = floor_div(entry.release_ub + 1, PHASES);
     end else begin
       low  = expiry_free(entry.m, 0);
       high = expiry_free(entry.m, 1);
@@ -626,6 +633,18 @@ class omr_model;
     if (entry.alloc != 0) region_live[entry.region].push_back(entry);
     if (entry.alloc == 0) lost_certain += entry.hits.size();
     if (entry.alloc == 2) lost_maybe += entry.hits.size();
+    if (omr_log::verbose && entry.alloc == 2) begin
+      string text = $sformatf("edge of crossing %0d in region %0d: %0d of %0d entries certainly held, open releases", entry.m, entry.region, certain, possible);
+      foreach (region_live[entry.region][i]) begin
+        omr_entry other = region_live[entry.region][i];
+        int low;
+        int high;
+        if (other == entry) continue;
+        release_bounds(other, low, high);
+        if (low <= entry.m || other.alloc != 1) text = {text, $sformatf(" %0d to %0d", low, high)};
+      end
+      omr_log::debug(text);
+    end
   endfunction
 
   function void associate(omr_entry entry);
@@ -668,7 +687,65 @@ class omr_model;
     if (small_hits.size() == entry.hits.size()) begin
       entry.assoc = sure ? 1 : 2;
       entry.assoc_lb = entry.m + shortest;
-      entry.assoc_ub = known_ub + 2;
+      entry.assoc_free = max_int(entry.m + longest, previous.m + threshold) + 1;
+    end
+  endfunction
+
+  // Writes of the time-walk fields known when a pair is resolved, after the
+  // setting its later entry was stamped with.
+  function void associate_later_writes(omr_entry entry);
+    omr_entry previous = null;
+    for (int i = region_next[entry.region] - 1; i >= 0; i--) begin
+      if (region_entries[entry.region][i].m == entry.m - 1) previous = region_entries[entry.region][i];
+      if (region_entries[entry.region][i].m < entry.m - 1) break;
+    end
+    if (previous == null) return;
+    for (int i = 1; i < frontend_hist.size(); i++) begin
+      history_t item = frontend_hist[i];
+      if (item.crossing < entry.m - 5 || ((item.value ^ frontend_hist[i-1].value) & 16'h01F0) == 0) continue;
+      if (expiry_free(previous.m, 1) <= item.crossing + 1) continue;
+      tw_widen(entry, previous, item.crossing, frontend_hist[i-1].value);
+      tw_widen(entry, previous, item.crossing, item.value);
+    end
+  endfunction
+
+  // A write of tw_enable or tw_threshold acts on every pair of entries still
+  // waiting, from the clock it takes effect, at the latest five crossings
+  // after its decision. A hit that did not move under the older setting may
+  // move under the newer one, so it becomes optional in both events, and the
+  // entry it leaves may be emptied from the crossing after the decision.
+  // Entries resolved later take the writes known by then into account.
+  function void tw_written(int d, int frontend);
+    foreach (region_entries[region])
+      for (int i = 1; i < region_next[region]; i++) begin
+        omr_entry entry = region_entries[region][i];
+        omr_entry previous = region_entries[region][i-1];
+        if (entry.m < d - max_latency - int'(EXPIRY_MARGIN) - 6 || previous.m != entry.m - 1) continue;
+        if (expiry_free(previous.m, 1) <= d + 1) continue;
+        tw_widen(entry, previous, d, frontend);
+      end
+  endfunction
+
+  function void tw_widen(omr_entry entry, omr_entry previous, int d, int frontend);
+    int threshold = (frontend >> 5) & 15;
+    bit has_large = 0;
+    bit emptied = 1;
+    if (!frontend[4] || entry.alloc == 0 || previous.alloc == 0 || entry.assoc == 1 || entry.triggered || previous.triggered) return;
+    foreach (previous.hits[i]) if (previous.hits[i].count(now) > threshold) has_large = 1;
+    foreach (previous.moved_in[i]) if (previous.moved_in[i].count(now) > threshold) has_large = 1;
+    if (!has_large) return;
+    foreach (entry.hits[i]) begin
+      omr_hit hit = entry.hits[i];
+      int code = hit.code(now);
+      if (hit.moved == 0 && hit.length >= 0 && code >= 0 && code <= threshold) begin
+        hit.moved = 2;
+        previous.moved_in.push_back(hit);
+      end
+      if (hit.moved == 0) emptied = 0;
+    end
+    if (emptied && entry.assoc == 0) begin
+      entry.assoc = 2;
+      entry.assoc_lb = d + 1;
     end
   endfunction
 
@@ -678,6 +755,7 @@ class omr_model;
       if (entry.m > upto) break;
       allocate(entry);
       associate(entry);
+      associate_later_writes(entry);
       region_next[region]++;
     end
   endfunction
@@ -726,18 +804,6 @@ class omr_model;
         hits[entry.moved_in[j].row*cols+entry.moved_in[j].col] = slot;
       end
       hits_in_triggered += entry.hits.size();
-    end
-  endfunction
-
-  function void mark_triggered(omr_exp_event item);
-    if (!entries_at.exists(item.n)) return;
-    foreach (entries_at[item.n][i]) begin
-      omr_entry entry = entries_at[item.n][i];
-      if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
-      entry.triggered = 1;
-      entry.trig_l1id = item.l1id;
-      entry.trig_issue = item.c + 3 + item.k;
-      entry.release_ub = item.close_ub;
     end
   endfunction
 
