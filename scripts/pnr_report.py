@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Table of the layout runs of make pnr: python3 scripts/pnr_report.py [UNIT ...]
+"""Table of the layout runs of make pnr: python3 scripts/pnr_report.py [--rst] [UNIT ...]
 
-Reads each unit's run from PNR_CACHE under the key of this checkout's sources."""
+Reads each unit's run from PNR_CACHE under the key of this checkout's sources.
+--rst prints the table as a list-table for the performance note."""
 import json
 import os
 import pathlib
@@ -117,29 +118,43 @@ def passes(row):
 
 
 def main():
-    units = sys.argv[1:] or UNITS
+    arguments = sys.argv[1:]
+    rst = "--rst" in arguments
+    units = [name for name in arguments if name != "--rst"] or UNITS
     status = 0
-    print(f"runs read from {cache()}, each under the key of this checkout")
     header = ("unit", "key", "cells", "hold buffers", "macros", "area um2", "util %", "routed",
               "DRC", *(f"{corner} {check}" for corner, check in CORNER_CHECKS), "min", "GB",
               "sign-off")
-    print(" | ".join(header))
+    rows = []
     for unit in units:
         try:
             row = read_unit(unit)
         except Missing as error:
-            print(f"{unit} | MISSING: {error}")
+            rows.append([unit, f"MISSING: {error}"])
             status = 1
             continue
         verdict = "PASS" if passes(row) else "FAIL"
         status |= verdict != "PASS"
         slacks = [f"{row['slack'][check][0]:.0f} ({row['slack'][check][1]:.0f})"
                   for check in CORNER_CHECKS]
-        print(" | ".join([unit, row["key"], str(row["cells"]), str(row["hold_buffers"]),
-                          str(row["macros"]), f"{row['area']:.0f}",
-                          f"{100 * row['utilization']:.1f}",
-                          f"{row['routed']}/{row['nets']}", str(row["drc"]), *slacks,
-                          f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}", verdict]))
+        rows.append([unit, row["key"], f"{row['cells']:,}", str(row["hold_buffers"]),
+                     str(row["macros"]), f"{row['area']:,.0f}",
+                     f"{100 * row['utilization']:.1f}",
+                     f"{row['routed']:,} of {row['nets']:,}", str(row["drc"]), *slacks,
+                     f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}", verdict])
+
+    # TABLE
+    if rst:
+        print(".. list-table:: Layout results of ``make pnr``\n   :header-rows: 1\n")
+        for line in [header] + rows:
+            line = list(line) + [""] * (len(header) - len(line))
+            print(f"   * - {line[0]}")
+            for cell in line[1:]:
+                print(f"     - {cell}".rstrip())
+    else:
+        print(f"runs read from {cache()}, each under the key of this checkout")
+        for line in [header] + rows:
+            print(" | ".join(line))
     return status
 
 
