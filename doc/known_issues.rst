@@ -25,38 +25,39 @@ No test is known to fail.
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not been run on the RTL with the lost-hit flag, which
-  changes the pixel region, the core, the column, the hit-OR chain, the
-  trigger manager, the event builder and the formatter. Its earlier results
-  below are from the RTL before the flag and no longer count for a release.
-  Before the flag, ``make pnr`` laid out eight of its nine macros, each meeting
-  the sign-off rule (routed, no DRC violation, no negative setup slack at WC
-  or hold slack at BC). The trigger manager and the core were still running
-  when this landing closed, so the periphery and the matrix at 8 x 8 cores,
-  which place them, were not laid out, and the release rule of ``make pnr``
-  is not met. On the shared machine a macro took 35 to 140 minutes, and four
-  detailed routes were killed by the kernel for lack of memory when eight
-  ran beside the test builds (peaks of 2.5 to 6 GB each). The first run of
-  the core stopped in the power grid, because the flow's abstract of the pixel
-  region hid its power pins. ``make pnr`` now runs three macros at a time and
-  writes every abstract again with the unit's own shapes, which let the core
-  through its power grid. Its second run stalled in global placement near
-  58 % overflow, and a third run without the timing- and routability-driven
-  modes and with a higher starting density penalty spread its cells and
-  reached clock-tree synthesis before this landing closed. The hold failure
-  of 19 ps into the block-FIFO macro that ``make synth`` shows before
-  clock-tree synthesis is in the periphery level and has not yet been checked
-  after hold repair.
-- Recovery and removal at the asynchronous reset pins are not timed by
-  ``make synth`` or ``make pnr``. The SDC sets every path into those pins
-  false, because the reset is released through a synchronizer in every unit,
-  but the release from each unit's reset stage to its flops is a real path
-  after placement.
-- The minimum input delay of 30 ps at every unit port is inside the unit's
-  own clock insertion delay, so hold repair buffers most input bits of the
-  small macros (746 hold buffers against 963 logic cells in the merge node).
-  A boundary budget that includes the clock tree of the neighbour would save
-  most of that area.
+- ``make pnr`` has not signed off the core, the matrix or the periphery on
+  the RTL with the lost-hit flag, so its release rule is not met. Six
+  hardened units meet the sign-off rule, with recovery and removal timed
+  (table in the performance note, section Layout). The register file, the
+  lanes and the loss sum were still running when these figures were taken.
+- The core does not meet timing as a hardened level. After clock-tree
+  synthesis its worst WC setup slack was -680 ps (-587 ps after global
+  routing), on the path from the readout's state register through the read
+  tag input of a pixel region, the region's combinational path to its
+  ``tagged_o`` output and the core's ready logic to ``up_ready_o``. The
+  output budget of 40 % of the period and the 480 ps through the region
+  leave no room for it, while the flat core of ``make synth`` meets setup
+  with +324 ps. Hold repair added 8,029 buffers at the core level, which has
+  not been traced yet. A register slice on that path changes the column
+  handshake, so it waits for a change of the RTL, its specification and its
+  tests. The detailed route of this run was stopped at 30 % of its first
+  pass, at a peak of 18.2 GB with four threads, to leave the machine to the
+  CI run. The first run of the core on this RTL stopped in global routing,
+  because the router found no access point for the clock pins of three
+  pixel regions placed off the routing tracks. Macros are now placed on the
+  common track grid, and the second run passed that step.
+- The matrix at 8 x 8 cores and the periphery were not laid out, because
+  the core and the register file had not finished.
+- The first run of the register file was stopped in detailed routing at a
+  peak of 6.2 GB, because three detailed routes and the core's global route
+  left under 3 GB of the machine free.
+- A hardened unit without a reset synchronizer of its own (the pixel region
+  and the periphery's macros) times its reset port like a data input, with
+  the same budget of 70 ps minimum and 40 % of the period maximum. The
+  pixel region misses removal at the slow corner by 5 ps on that port (its
+  worst WC hold), which the sign-off rule, hold at the fast corner, does not
+  cover. The parent times the real path from its synchronizer through the
+  macro's model.
 - ``gate_top`` runs a periphery of two columns synthesized with the settings
   of ``make synth``, because the periphery netlists have 56 columns, and
   ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under

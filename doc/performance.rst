@@ -803,140 +803,178 @@ Notes on the set-up:
 Results
 ^^^^^^^
 
-The table is the output of ``scripts/pnr_report.py`` after the runs of this
-landing (``make pnr`` run unit by unit in a copy of the repository). Slacks
-are in ps, with the total negative slack in parentheses. Cells are the
-standard cells of the unit's own level without fill, so a macro's cells are
-not counted again in its parent. Run time is the sum of the stage logs of the
-last run of each stage, and memory the largest peak of a stage.
+The table is the output of ``python3 scripts/pnr_report.py --rst`` for the
+units whose runs had finished on the RTL with the lost-hit flag, under the
+keys of this checkout. Slacks are in ps, with the total negative slack in
+parentheses. Cells count every standard cell of the unit's own level, hold
+buffers included, and run time is the sum of the stage logs. The sign-off
+rule is every net routed, no DRC violation, no negative setup or recovery
+slack at WC and no negative hold or removal slack at BC.
 
 .. list-table:: Layout results of ``make pnr``
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Area (um^2)
-     - Util.
-     - Nets routed
+   * - unit
+     - key
+     - cells
+     - hold buffers
+     - macros
+     - area um2
+     - util %
+     - routed
      - DRC
      - WC setup
      - WC hold
      - BC setup
      - BC hold
-     - Minutes
-     - Peak GB
-   * - pixel region
-     - 5,820
-     - 679
-     - 42.8 %
-     - 5,462 of 5,462
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - min
+     - GB
+     - sign-off
+   * - pixel_region
+     - 17433a83e6f92422
+     - 5,620
+     - 62
      - 0
-     - 7 (0)
-     - 28 (0)
-     - 284 (0)
-     - 9 (0)
-     - 137
-     - 2.5
-   * - end-of-column FIFO
-     - 6,191
-     - 808
-     - 43.5 %
-     - 5,740 of 5,740
+     - 657
+     - 42.5
+     - 5,266 of 5,266
      - 0
-     - 379 (0)
-     - 45 (0)
-     - 456 (0)
-     - 14 (0)
-     - 129
-     - 3.5
-   * - merge node
-     - 2,388
-     - 268
-     - 52.7 %
-     - 2,377 of 2,377
-     - 0
-     - 170 (0)
-     - 17 (0)
-     - 366 (0)
-     - 4 (0)
-     - 34
-     - 1.6
-   * - register file
-     - 13,750
-     - 1,762
-     - 47.2 %
-     - 13,032 of 13,032
-     - 0
-     - 750 (0)
-     - 45 (0)
-     - 1,282 (0)
-     - 11 (0)
-     - 96
-     - 4.2
-   * - event builder
-     - 4,524
-     - 572
-     - 48.5 %
-     - 4,336 of 4,336
-     - 0
-     - 892 (0)
-     - 18 (0)
-     - 1,390 (0)
-     - 8 (0)
-     - 41
-     - 3.2
-   * - formatter
-     - 7,915
-     - 963
-     - 46.6 %
-     - 7,625 of 7,625
-     - 0
-     - 845 (0)
-     - 49 (0)
-     - 1,339 (0)
-     - 17 (0)
-     - 57
-     - 2.7
-   * - lanes
-     - 9,683
-     - 1,251
-     - 44.5 %
-     - 9,030 of 9,030
-     - 0
-     - 1,014 (0)
-     - 61 (0)
-     - 1,429 (0)
+     - 12 (0)
+     - -5 (-10)
+     - 286 (0)
      - 15 (0)
-     - 63
-     - 3.3
-   * - loss sum
-     - 8,689
-     - 1,051
-     - 56.7 %
-     - 8,878 of 8,878
+     - 1481 (0)
+     - -5 (-10)
+     - 1653 (0)
+     - 15 (0)
+     - 58
+     - 4.4
+     - PASS
+   * - eoc_fifo
+     - 9890cd20e2037624
+     - 6,008
+     - 37
      - 0
-     - 1,110 (0)
-     - 38 (0)
-     - 1,482 (0)
-     - 4 (0)
-     - 43
-     - 2.5
+     - 795
+     - 42.8
+     - 5,557 of 5,557
+     - 0
+     - 378 (0)
+     - 15 (0)
+     - 456 (0)
+     - 20 (0)
+     - 1572 (0)
+     - 22 (0)
+     - 1682 (0)
+     - 25 (0)
+     - 72
+     - 3.6
+     - PASS
+   * - merge_node
+     - 86e0465ef8aedf33
+     - 2,027
+     - 84
+     - 0
+     - 242
+     - 47.6
+     - 2,016 of 2,016
+     - 0
+     - 193 (0)
+     - 6 (0)
+     - 378 (0)
+     - 20 (0)
+     - 1729 (0)
+     - 14 (0)
+     - 1760 (0)
+     - 30 (0)
+     - 17
+     - 1.4
+     - PASS
+   * - trigger_manager
+     - 3fe1e7d9aa220632
+     - 32,341
+     - 401
+     - 0
+     - 4,413
+     - 41.9
+     - 30,274 of 30,274
+     - 0
+     - 438 (0)
+     - 82 (0)
+     - 1092 (0)
+     - 31 (0)
+     - 744 (0)
+     - 138 (0)
+     - 1340 (0)
+     - 65 (0)
+     - 153
+     - 9.4
+     - PASS
+   * - event_builder
+     - 6666cdf7e6feb693
+     - 4,252
+     - 202
+     - 0
+     - 551
+     - 46.4
+     - 4,068 of 4,068
+     - 0
+     - 831 (0)
+     - 7 (0)
+     - 1374 (0)
+     - 20 (0)
+     - 1439 (0)
+     - 9 (0)
+     - 1621 (0)
+     - 25 (0)
+     - 40
+     - 2.8
+     - PASS
+   * - formatter
+     - c980e82cac7addd8
+     - 6,996
+     - 424
+     - 0
+     - 888
+     - 43.9
+     - 6,712 of 6,712
+     - 0
+     - 940 (0)
+     - 15 (0)
+     - 1409 (0)
+     - 17 (0)
+     - 1566 (0)
+     - 23 (0)
+     - 1669 (0)
+     - 24 (0)
+     - 65
+     - 6.3
+     - PASS
 
-Every unit in the table meets the sign-off rule: every net routed, no DRC
-violation, no negative setup slack at WC and no negative hold slack at BC.
-The pixel region has the least margin, 7 ps of setup at WC, on a path from
-its read-tag input, whose input delay takes 40 % of the period.
+Every unit in the table meets the sign-off rule. The reset port of these
+units is timed like a data input (see the notes above), so their recovery
+and removal slacks are taken from the port. The pixel region misses
+removal at WC by 5 ps on that port, which is also its worst WC hold, and
+the sign-off rule does not cover hold at the slow corner.
 
-Not run or not finished:
+The budget of 70 ps at the inputs cut the hold buffers of the small units.
+The merge node now takes 84 against 746 with the earlier budget of 30 ps,
+and the end-of-column FIFO 37. The trigger manager still takes 401 and the
+formatter 424. Their paths have not been traced.
 
-- The trigger manager and the core had not finished when these figures were
-  taken (see the known issues).
-- The periphery and the matrix at 8 x 8 cores were not run, because their
-  macros were not all finished.
-
-The units were laid out from the RTL of the start of this landing. The RTL of
-the pixel region, the end-of-column FIFO, the merge node, the trigger manager,
-the register file, the event builder, the formatter, the lanes and the loss
-sum was then changed by refactoring. Each of them was proved equivalent to the
-landed RTL with Yosys (``equiv_make``, ``equiv_simple`` and ``equiv_induct``
-on the flattened units).
+The core was run twice on this RTL and did not finish. The first run
+stopped in global routing, because no access point was found for the clock
+pins of three pixel regions placed off the routing tracks. The second, with
+the macros on the common track grid of 8.64 um, passed global routing with
+38,075 standard cells at the core level, 8,029 of them hold buffers, and a
+worst WC setup slack of -587 ps, on the path from the readout's state
+register through a region's ``read_tag_i`` to ``tagged_o`` combinational arc
+and on to ``up_ready_o``. Its detailed route was stopped at 30 % of the first
+pass, at a peak of 18.2 GB with four threads, to leave the machine to the CI
+run. The matrix and the periphery were not run, because the core and, for
+the periphery, the register file had not finished. The known issues give the
+reasons and the next steps.

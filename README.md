@@ -80,8 +80,11 @@ model.
 node, the trigger manager, the register file, the event builder, the
 formatter, the lanes and the loss sum as macros, places 16 pixel regions in
 the core and 64 cores in the matrix, and places the periphery's macros in a
-strip under the 56 columns. `scripts/pnr_report.py` reads each run's reports
-into one table.
+strip under the 56 columns. Each run is kept in a cache outside the work
+tree (`PNR_CACHE`), keyed by a hash of the unit's RTL, the layout
+configuration and scripts, the tool versions and the keys of its macros, so a
+finished run is used again. `scripts/pnr_report.py` reads the runs whose keys
+match the checkout into one table.
 
 The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
 would otherwise schedule every core instance on its own, and its hierarchical
@@ -141,11 +144,13 @@ A core is 83,866 cells, 6.6 % of its 400 x 400 um footprint, and hold at the
 fast corner fails by 19 ps into the block-FIFO macro before clock-tree
 synthesis.
 
-`make pnr` has not been run on the RTL with the lost-hit flag. Before the
-flag it laid out eight of its nine macros, each with every net routed, no DRC
-violation, no negative setup slack at the slow corner and no negative hold
-slack at the fast corner (table in the performance note, section Layout), but the flag
-changes the pixel region, the core, the column and the periphery, so those
-results do not count, and the periphery and the matrix have never been laid
-out. The block is therefore not yet a release. Known issues, including
+On the RTL with the lost-hit flag, `make pnr` has laid out six of its nine
+macros (pixel region, end-of-column FIFO, merge node, trigger manager, event
+builder and formatter), each with every net routed, no DRC violation, no
+negative setup or recovery slack at the slow corner and no negative hold or
+removal slack at the fast corner (table in the performance note, section
+Layout). The core does not meet setup as a hardened level (-587 ps after
+global routing, through a pixel region's combinational path to the core's
+`up_ready_o`), and the matrix and the periphery have not been laid out.
+The block is therefore not yet a release. Known issues, including
 everything not yet built or measured, are listed in the Known issues document.
