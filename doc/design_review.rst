@@ -321,9 +321,9 @@ covers.
        chip, with one run at 192 x 224 on one lane, which loads the link as
        the full chip loads four.
      - ``top_buffer_fill`` and the flag check in every top-level test.
-       ``make perf`` runs ``raised_8x8`` (6,000 of its 20,000 triggers) and
+       ``make perf`` runs ``raised_8x8`` (20,000 triggers) and
        ``one_lane_24x28`` (120 of its 300 triggers) on the RTL chip with the
-       flag check, both short of their counts (known issues).
+       flag check, the second short of its count (known issues).
    * - LF-4
      - The flag makes a region overflow visible but does not turn it into a
        truncation, so claiming the 1.5x clause met because losses are flagged

@@ -9,8 +9,8 @@ Missed targets
 --------------
 
 - At 1.5 times the design rate, hits of triggered crossings are lost to
-  region overflow: 0.043 % in the region model of the full matrix and 0.039 %
-  (13 of 33,321 hits, 6,000 triggers) on the RTL chip with the lost-hit flag
+  region overflow: 0.043 % in the region model of the full matrix and 0.046 %
+  (52 of 113,348 hits, 20,000 triggers) on the RTL chip with the lost-hit flag
   at 8 x 8 cores (``make perf``). The flag marks every event that may miss such
   a hit, and in that run no event missed a hit without it, but a flagged
   overflow is still a lost hit, so the strict reading of the target, nothing
@@ -171,9 +171,7 @@ Checks with reduced scope
   20,000 take about 10 core-hours at 170 clocks per second. Of the six
   segments started in this landing, four were stopped unfinished on the
   shared machine. The 8 x 8 chip was run over 20,000 triggers.
-- The RTL chip at 1.5 times the design rate was run over 6,000 of its 20,000
-  triggers with the lost-hit flag, in four segments started by hand. The
-  full 20,000 take about eight CPU-hours at 8 x 8 cores. The one-lane run of
+- The one-lane run of
   the 192 x 224 chip at 1.5 times the rate, which loads the link as the full
   chip loads four, ran 120 triggers, at about 23 clocks per second, where two
   hours would give about 500.

@@ -280,17 +280,17 @@ Results
      - pass
    * - 1.5 x design rate, RTL chip after the regions
      - nothing lost but flagged truncations, 20,000 triggers
-     - no hit lost after the regions (33,321 hits)
-     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
-       four segments
-     - miss, too few triggers
+     - no hit lost after the regions (113,348 hits)
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
+       ten segments (seeds 1 to 10)
+     - pass
    * - 1.5 x design rate, lost-hit flag of the RTL chip
      - every event that misses a hit flagged (no target of its own)
-     - 24 of 6,000 events flagged (0.40 %), none missing a hit without the
+     - 71 of 20,000 events flagged (0.36 %), none missing a hit without the
        flag, nothing lost after the regions
-     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
-       four segments
-     - miss, too few triggers
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
+       ten segments (seeds 1 to 10)
+     - pass
    * - 1.5 x design rate, lost-hit flag, one lane at 192 x 224
      - every event that misses a hit flagged (no target of its own)
      - 1 of 120 events flagged, none missing a hit without the flag, payload
@@ -305,9 +305,9 @@ Results
      - miss
    * - 1.5 x design rate, region buffers of the RTL chip
      - nothing lost but flagged truncations
-     - 0.039 % (13 of 33,321 hits), none drain-busy
-     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 6,000 triggers in
-       four segments
+     - 0.046 % (52 of 113,348 hits), none drain-busy
+     - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
+       ten segments (seeds 1 to 10)
      - miss
 
 The errors of the region runs are standard errors over ten batches. The
@@ -371,14 +371,16 @@ came up to 2 clocks later than the link model, within the delay the
 full-size link runs already use. The figure in the table sums their counts
 with those of seeds 1 to 4.
 
-The RTL chip with the lost-hit flag was run at 1.5 times the rate in four
-segments of 1,500 triggers with seeds 1 to 4, started by hand with the
-plusargs of ``make perf`` and merged with its merge script. Of 33,321 hits of
-triggered crossings, 13 (0.039 %) were lost to region overflow, none of them
-drain-busy, and none after the regions. The chip refused 576 leading edges
+The RTL chip with the lost-hit flag was run at 1.5 times the rate by
+``make perf`` (section ``top``, ``PERF_TOP_SEGMENTS_raised=10``) in ten
+segments of 2,000 triggers with seeds 1 to 10, merged with its merge script.
+Every segment passed with no failed assertion. Of 113,348 hits of triggered
+crossings, 52 (0.046 %) were lost to region overflow, none of them
+drain-busy, and none after the regions. The chip refused 1,843 leading edges
 over all crossings, in agreement with the bench's buffer rule in every column
-and crossing. 24 of the 6,000 events carried the lost flag. Every event that
-missed a hit was among them, and 13 of them missed nothing. With association
+and crossing. 71 of the 20,000 events carried the lost flag. Every event that
+missed a hit was among them, and 36 of them missed nothing. The payload was
+4.7 % of four-lane capacity and no column stalled. With association
 on the flag of event n also reads crossing n+1, and a lost edge of n+1 belongs
 to event n only when it is the small partner of a large hit of n. The flag reads the whole chip, so at full size with 42
 times the hits of 8 x 8 the share of flagged events will be far higher than

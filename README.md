@@ -121,15 +121,15 @@ the performance note.
 | Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
 | 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks calibrated on 48-core RTL columns before the flag) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2) | `make perf`, `tb_perf_link` run `raised`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (33,321 hits, 6,000 triggers), and 24 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, four segments started by hand | with the flag | missed, too few triggers (6,000 of the 20,000 that `make perf` requires) |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.039 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (13 of 33,321, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | one of 7,251 hits lost to region overflow, in the only flagged event of 120, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 63.2 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28`, started by hand | with the flag | missed, too few triggers (120 of its 300) |
 
 A hit lost to region overflow counts as lost even when its event carries the
 lost-hit flag, because the flag is not a truncation. The 1.5x target therefore
 stays missed on its strict reading, by 0.043 % in the region model and by
-0.039 % on the RTL chip, and the known issues give the reason. The periphery
+0.046 % on the RTL chip, and the known issues give the reason. The periphery
 runs use a model of the matrix at the column interface, with its column delay
 calibrated against RTL columns. The RTL chip is run in segments with their own
 seeds, which are merged into one figure.
