@@ -37,8 +37,7 @@ Features not yet built
   ``tagged_o`` output and the core's ready logic to ``up_ready_o``. The
   output budget of 40 % of the period and the 480 ps through the region
   leave no room for it, while the flat core of ``make synth`` meets setup
-  with +324 ps. Hold repair added 8,029 buffers at the core level, which has
-  not been traced yet. A register slice on that path changes the column
+  with +324 ps. A register slice on that path changes the column
   handshake, so it waits for a change of the RTL, its specification and its
   tests. The detailed route of this run was stopped at 30 % of its first
   pass, at a peak of 18.2 GB with four threads, to leave the machine to the
@@ -46,6 +45,25 @@ Features not yet built
   because the router found no access point for the clock pins of three
   pixel regions placed off the routing tracks. Macros are now placed on the
   common track grid, and the second run passed that step.
+- The setup path exists because a core may take the next token in the
+  clock in which it passes its own. For a token word the column stage drives
+  ``up_ready_o`` from ``token_take_o`` of the readout, and passing needs the
+  ``tagged_o`` of every region, which is a combinational compare of
+  ``read_tag_i`` with the tag of each entry. We propose that a core takes a
+  token only while it holds none, so that ``up_ready_o`` depends on flops
+  and the incoming token flag alone. A token that waits behind another at a
+  core is then taken one clock later. The bounds of the specification
+  (section Readout order) still hold, but its rule on passing and taking in
+  one clock and the model of the token holders in the drain proof change.
+- The 8,029 hold buffers of the core serve its own input ports. The 1,274
+  endpoints of the repair are exactly those the data inputs reach without a
+  register, among them 768 pixel configuration flops behind ``core_row_i``,
+  228 broadcast register flops and the 64 ``discriminator_i`` pins of the
+  regions. The budget lets an input arrive 70 ps after the edge, while the
+  clock reached the flops of the core 546 to 720 ps after it at BC, so the
+  path from ``bcast_i[85]`` took 53 buffers. The region models ask at most
+  55 ps of hold of an input, and the reset removal checks met without
+  buffers.
 - The matrix at 8 x 8 cores and the periphery were not laid out, because
   the core and the register file had not finished.
 - The first run of the register file was stopped in detailed routing at a
