@@ -37,9 +37,9 @@ Features not yet built
   ``tagged_o`` output and the core's ready logic to ``up_ready_o``. The
   output budget of 40 % of the period and the 480 ps through the region
   leave no room for it, while the flat core of ``make synth`` meets setup
-  with +324 ps. A register slice on that path changes the column
-  handshake, so it waits for a change of the RTL, its specification and its
-  tests. The detailed route of this run was stopped at 30 % of its first
+  with +324 ps. The change proposed below touches the RTL, its
+  specification and its tests, so it waits for the next change of the RTL,
+  and the layout with it. The detailed route of this run was stopped at 30 % of its first
   pass, at a peak of 18.2 GB with four threads, to leave the machine to the
   CI run. The first run of the core on this RTL stopped in global routing,
   because the router found no access point for the clock pins of three
