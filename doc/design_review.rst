@@ -322,8 +322,8 @@ covers.
        the full chip loads four.
      - ``top_buffer_fill`` and the flag check in every top-level test.
        ``make perf`` runs ``raised_8x8`` (20,000 triggers) and
-       ``one_lane_24x28`` (120 of its 300 triggers) on the RTL chip with the
-       flag check, the second short of its count (known issues).
+       ``one_lane_24x28`` (300 triggers) on the RTL chip with the flag
+       check (performance note).
    * - LF-4
      - The flag makes a region overflow visible but does not turn it into a
        truncation, so claiming the 1.5x clause met because losses are flagged

@@ -191,10 +191,6 @@ Checks with reduced scope
   shared machine. The 8 x 8 chip was run over 20,000 triggers. Both
   design-point runs are from the RTL before the lost-hit flag and were not
   repeated on it, because this landing gave the machine to the layout.
-- The one-lane run of the 192 x 224 chip at 1.5 times the rate, which loads
-  the link as the full chip loads four, ran 120 triggers, at about 23 clocks
-  per second, where two hours would give about 500. A run of 300 triggers was
-  started beside the layout runs of this landing at the lowest priority.
 - The region targets have no cross-check on the RTL chip at 192 x 224 at the
   design point. ``make perf`` runs that size only on one lane at 1.5 times
   the rate.

@@ -293,10 +293,11 @@ Results
      - pass
    * - 1.5 x design rate, lost-hit flag, one lane at 192 x 224
      - every event that misses a hit flagged (no target of its own)
-     - 1 of 120 events flagged, none missing a hit without the flag, payload
-       63.2 % of one lane
-     - ``omr_top`` at 24 x 28 cores on one lane, 120 triggers
-     - miss, too few triggers
+     - 7 of 300 events flagged, none missing a hit without the flag, nothing
+       lost after the regions, payload 66.0 % of one lane
+     - ``omr_top`` at 24 x 28 cores on one lane with the lost-hit flag, 300
+       triggers, seed 1
+     - pass
    * - 1.5 x design rate, region buffers
      - nothing lost but flagged truncations
      - 0.043 % of the hits of triggered crossings lost to overflow (2,072 of
@@ -388,15 +389,15 @@ here. The 4,000 triggers of the earlier run below are from the RTL before the
 flag.
 
 The 192 x 224 chip (24 x 28 cores) was run at 1.5 times the rate on one lane,
-which loads that lane about as the full chip loads four, over 120 triggers
-with seed 1 (``one_lane_24x28`` of ``make perf``, started by hand with its
-plusargs). The payload was 63.2 % of one-lane capacity. Of 7,251 hits of
-triggered crossings one was lost to region overflow, not drain-busy, and
-none after the regions. One event carried the lost flag, and it was the one
-that missed the hit. The chip refused 204 leading edges over all crossings,
-in agreement with the buffer rule. No column stalled, so even at this link
-load no full buffer held an entry waiting for its read. The 99.9th-percentile
-latency of this short run was 4.6 us, which has no target on one lane.
+which loads that lane about as the full chip loads four, over 300 triggers
+with seed 1 (``one_lane_24x28`` of ``make perf``, section ``top``, on the RTL
+with the lost-hit flag). The payload was 66.0 % of one-lane capacity. Of
+17,879 hits of triggered crossings, 8 (0.045 %) were lost to region
+overflow, none of them drain-busy, and none after the regions. Seven events
+carried the lost flag, every event that missed a hit among them. The chip
+refused 393 leading edges over all crossings, one of them drain-busy, in
+agreement with the buffer rule. No column stalled. The 99.9th-percentile
+latency was 4.9 us, which has no target on one lane.
 
 The run at 1.5 times the rate has segments with seeds 1 and 2 of 2,000
 triggers each, started by hand with the plusargs of ``make perf`` and merged

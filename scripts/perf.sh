@@ -55,9 +55,10 @@ percent() {
   python3 -c "print(f'{100 * $1 / $2:.3g} %')" 2>/dev/null || echo "unknown share"
 }
 
-# A missing field leaves the expression unparsable, which is a miss.
+# A missing field leaves the expression unparsable, which is a miss. The
+# expression may come in several words.
 verdict() {
-  python3 -c "print('PASS' if ($1) else 'MISS')" 2>/dev/null || echo MISS
+  python3 -c "print('PASS' if ($*) else 'MISS')" 2>/dev/null || echo MISS
 }
 
 field() {

@@ -124,7 +124,7 @@ the performance note.
 | At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag | met |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | one of 7,251 hits lost to region overflow, in the only flagged event of 120, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 63.2 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28`, started by hand | with the flag | missed, too few triggers (120 of its 300) |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 8 of 17,879 hits lost to region overflow, every event missing a hit among the 7 of 300 flagged, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 66.0 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28` | with the flag | nothing lost after the regions, met; region overflow, missed as above |
 
 A hit lost to region overflow counts as lost even when its event carries the
 lost-hit flag, because the flag is not a truncation. The 1.5x target therefore
