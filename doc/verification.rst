@@ -497,7 +497,7 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - 99 % (741 of 745)
    * - cover points
      - all
-     - 36 of 36
+     - 44 of 44
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.

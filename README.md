@@ -70,9 +70,12 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
-lane beside it. On a clean clone with an empty HOME it took 17 minutes (992 s)
-on an eight-core machine with nothing else running. Every target runs even after another has failed, and the run
-fails if any of them did. `make perf` installs SciPy from PyPI for the loss
+lane beside it. On a clean clone with an empty HOME it took 16 minutes (976 s)
+on an eight-core machine that three small layout runs and a statistics run
+shared, and
+17 minutes (992 s) on the same machine idle, before the readout-timing
+assertions were added. Every target runs even after another has failed, and
+the run fails if any of them did. `make perf` installs SciPy from PyPI for the loss
 model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
@@ -135,7 +138,7 @@ calibrated against RTL columns. The RTL chip is run in segments with their own
 seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
-point hit, and all 36 cover points (goal 90 %, 90 % and all). The 192 x 224
+point hit, and all 44 cover points (goal 90 %, 90 % and all). The 192 x 224
 matrix is reached by a short run of four triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers
