@@ -75,8 +75,7 @@ on an eight-core machine that three small layout runs and a statistics run
 shared, and 17 minutes (992 s) on the same machine idle, before the
 readout-timing assertions were added. Every target runs even after another
 has failed, and the run fails if any of them did. `make perf` installs SciPy
-from PyPI for the loss
-model.
+from PyPI for the loss model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
 (8 x 8 cores). It hardens the pixel region, the end-of-column FIFO, the merge
