@@ -26,10 +26,10 @@ Features not yet built
 ----------------------
 
 - ``make pnr`` has not signed off the core, the matrix or the periphery on
-  the RTL with the lost-hit flag, so its release rule is not met. Six
+  the RTL with the lost-hit flag, so its release rule is not met. Eight
   hardened units meet the sign-off rule, with recovery and removal timed
-  (table in the performance note, section Layout). The register file, the
-  lanes and the loss sum were still running when these figures were taken.
+  (table in the performance note, section Layout). The lanes were still
+  running when these figures were taken.
 - The core does not meet timing as a hardened level. After clock-tree
   synthesis its worst WC setup slack was -680 ps (-587 ps after global
   routing), on the path from the readout's state register through the read
@@ -65,7 +65,7 @@ Features not yet built
   55 ps of hold of an input, and the reset removal checks met without
   buffers.
 - The matrix at 8 x 8 cores and the periphery were not laid out, because
-  the core and the register file had not finished.
+  the core and the lanes had not finished.
 - The first run of the register file was stopped in detailed routing at a
   peak of 6.2 GB, because three detailed routes and the core's global route
   left under 3 GB of the machine free.

@@ -957,6 +957,46 @@ slack at WC and no negative hold or removal slack at BC.
      - 65
      - 6.3
      - PASS
+   * - global_regs
+     - a68ad9c118f1af46
+     - 13,347
+     - 749
+     - 0
+     - 1,732
+     - 46.4
+     - 12,629 of 12,629
+     - 0
+     - 748 (0)
+     - 40 (0)
+     - 1281 (0)
+     - 11 (0)
+     - 1127 (0)
+     - 45 (0)
+     - 1498 (0)
+     - 33 (0)
+     - 37
+     - 4.4
+     - PASS
+   * - loss_sum
+     - b6ff1cee43bfe26a
+     - 6,537
+     - 322
+     - 0
+     - 895
+     - 48.2
+     - 6,726 of 6,726
+     - 0
+     - 1152 (0)
+     - 14 (0)
+     - 1496 (0)
+     - 5 (0)
+     - 1152 (0)
+     - 20 (0)
+     - 1496 (0)
+     - 25 (0)
+     - 13
+     - 2.1
+     - PASS
 
 Every unit in the table meets the sign-off rule. The reset port of these
 units is timed like a data input (see the notes above), so their recovery
@@ -979,5 +1019,6 @@ register through a region's ``read_tag_i`` to ``tagged_o`` combinational arc
 and on to ``up_ready_o``. Its detailed route was stopped at 30 % of the first
 pass, at a peak of 18.2 GB with four threads, to leave the machine to the CI
 run. The matrix and the periphery were not run, because the core and, for
-the periphery, the register file had not finished. The known issues give the
+the periphery, the lanes had not finished. The first run of the register
+file was stopped in detailed routing to free memory and resumed there. The known issues give the
 reasons and the next steps.
