@@ -26,10 +26,10 @@ Features not yet built
 ----------------------
 
 - ``make pnr`` has not signed off the core, the matrix or the periphery on
-  the RTL with the lost-hit flag, so its release rule is not met. Eight
-  hardened units meet the sign-off rule, with recovery and removal timed
-  (table in the performance note, section Layout). The lanes were still
-  running when these figures were taken.
+  the RTL with the lost-hit flag, so its release rule is not met. All nine
+  hardened units of the periphery and the matrix meet the sign-off rule,
+  with recovery and removal timed (table in the performance note, section
+  Layout).
 - The core does not meet timing as a hardened level. After clock-tree
   synthesis its worst WC setup slack was -680 ps (-587 ps after global
   routing), on the path from the readout's state register through the read
@@ -64,8 +64,9 @@ Features not yet built
   path from ``bcast_i[85]`` took 53 buffers. The region models ask at most
   55 ps of hold of an input, and the reset removal checks met without
   buffers.
-- The matrix at 8 x 8 cores and the periphery were not laid out, because
-  the core and the lanes had not finished.
+- The matrix at 8 x 8 cores was not laid out, because the core did not
+  finish. The periphery was not laid out, because its last macro finished
+  too late in this landing.
 - The first run of the register file was stopped in detailed routing at a
   peak of 6.2 GB, because three detailed routes and the core's global route
   left under 3 GB of the machine free.

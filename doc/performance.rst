@@ -977,6 +977,26 @@ slack at WC and no negative hold or removal slack at BC.
      - 37
      - 4.4
      - PASS
+   * - lanes
+     - 93a6a52aa9378d11
+     - 9,378
+     - 188
+     - 0
+     - 1,229
+     - 43.7
+     - 8,725 of 8,725
+     - 0
+     - 1138 (0)
+     - 32 (0)
+     - 1485 (0)
+     - 16 (0)
+     - 1138 (0)
+     - 32 (0)
+     - 1485 (0)
+     - 29 (0)
+     - 35
+     - 5.5
+     - PASS
    * - loss_sum
      - b6ff1cee43bfe26a
      - 6,537
@@ -1019,6 +1039,5 @@ register through a region's ``read_tag_i`` to ``tagged_o`` combinational arc
 and on to ``up_ready_o``. Its detailed route was stopped at 30 % of the first
 pass, at a peak of 18.2 GB with four threads, to leave the machine to the CI
 run. The matrix and the periphery were not run, because the core and, for
-the periphery, the lanes had not finished. The first run of the register
-file was stopped in detailed routing to free memory and resumed there. The known issues give the
+the periphery, the register file had not finished. The known issues give the
 reasons and the next steps.

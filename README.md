@@ -146,8 +146,8 @@ A core is 83,866 cells, 6.6 % of its 400 x 400 um footprint, and hold at the
 fast corner fails by 19 ps into the block-FIFO macro before clock-tree
 synthesis.
 
-On the RTL with the lost-hit flag, `make pnr` has laid out eight of its nine
-macros (all but the lanes), each with every net routed, no DRC violation, no
+On the RTL with the lost-hit flag, `make pnr` has laid out all nine of its
+macros, each with every net routed, no DRC violation, no
 negative setup or recovery slack at the slow corner and no negative hold or
 removal slack at the fast corner (table in the performance note, section
 Layout). The core does not meet setup as a hardened level (-587 ps after
