@@ -1038,6 +1038,8 @@ worst WC setup slack of -587 ps, on the path from the readout's state
 register through a region's ``read_tag_i`` to ``tagged_o`` combinational arc
 and on to ``up_ready_o``. Its detailed route was stopped at 30 % of the first
 pass, at a peak of 18.2 GB with four threads, to leave the machine to the CI
-run. The matrix and the periphery were not run, because the core and, for
-the periphery, the register file had not finished. The known issues give the
-reasons and the next steps.
+run. The matrix was not run, because the core had not finished, and the
+periphery, because its last macro finished too late in this landing. The
+first run of the register file was stopped in detailed routing to free
+memory and resumed there. The known issues give the reasons and the next
+steps.
