@@ -573,16 +573,30 @@ Gate level
 
 ``make gate`` runs the gate-level benches on the netlists of ``make synth``, or
 on the routed netlists of ``make pnr`` (``6_final.v``) with
-``GATE_NETLISTS=pnr``. It reads them from ``build/synth`` and ``build/pnr`` or
-from the folders in ``SYNTH_BUILD`` and ``PNR_BUILD``, and ``OMR_RTL_ROOT``
-names the RTL they were made from when that is not the working tree. A layout
-netlist instantiates its macros by module name, so every ``omr_`` cell in it
-brings in the routed netlist of that unit: the core takes its 16 pixel
-regions, and the periphery its end-of-column FIFOs, merge nodes, trigger
-manager and any other unit hardened for it. Each bench ends with one line,
-``gate NAME: passed`` or ``gate NAME: FAILED`` with the reason. It passes only
-when its bench printed a pass after its checks ran, and a missing netlist,
-tool or parameter fails it. ``gate_reset`` runs the core first and still runs
+``GATE_NETLISTS=pnr``. The synthesis netlists are read from ``build/synth`` or
+the folder in ``SYNTH_BUILD``, and ``OMR_RTL_ROOT`` names the RTL they were
+made from when that is not the working tree.
+
+A routed netlist is taken from the layout cache (``PNR_CACHE``, the same
+default as ``make pnr``), from the run whose key ``scripts/pnr_key.py`` gives
+for the checkout, and only when that run has finished. The bench prints the
+unit and key of every run it takes. A unit whose run is missing, unfinished or
+without its netlist fails the bench with the unit and key in the message, and
+a run of any other key is never used. The key covers the RTL of the checkout,
+so ``OMR_RTL_ROOT`` cannot name other RTL with ``GATE_NETLISTS=pnr``. A layout
+netlist instantiates its macros by module name, and the key of a unit lists
+the keys of its macros, so the routed netlists of those runs come along: the
+core takes its 16 pixel regions, and the periphery its end-of-column FIFOs,
+merge nodes and the six other units hardened for it.
+
+Before a build the bench collects the cells that the netlists instantiate and
+fails, naming them, when one has no model. Icarus reads the platform's cell
+models and its empty models of the physical-only cells. Verilator reads the
+combinational models and the two flop models described below.
+
+Each bench ends with one line, ``gate NAME: passed`` or ``gate NAME: FAILED``
+with the reason. It passes only when its bench printed a pass after its checks
+ran, and a missing netlist, tool or parameter fails it. ``gate_reset`` runs the core first and still runs
 a unit whose netlists it finds when those of the other are missing.
 
 .. list-table::

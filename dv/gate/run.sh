@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Run one gate-level bench: dv/gate/run.sh NAME
 # GATE_NETLISTS=synth (the default) takes the netlists of make synth from
-# SYNTH_BUILD, and GATE_NETLISTS=pnr the routed netlists of make pnr from
-# PNR_BUILD, each unit with the netlists of the macros it places. OMR_RTL_ROOT
-# names the RTL they were made from, and the RTL parts of gate_top and
-# gate_chip and the small periphery of gate_top are built from it.
+# SYNTH_BUILD, with OMR_RTL_ROOT naming the RTL they were made from.
+# GATE_NETLISTS=pnr takes the routed netlists of make pnr from the runs in
+# PNR_CACHE whose keys match this checkout, each unit with the netlists of the
+# macros it places. The RTL parts of gate_top and gate_chip and the small
+# periphery of gate_top are built from the same RTL.
 set -uo pipefail
 name=${1:-}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -16,7 +17,7 @@ case $netlists in
     stage=1_2_yosys.v
     ;;
   pnr)
-    build=${PNR_BUILD:-$root/build/pnr}
+    cache=${PNR_CACHE:-${XDG_CACHE_HOME:-${HOME:-/tmp}/.cache}/oman-roc/pnr}
     stage=6_final.v
     ;;
   *)
@@ -24,7 +25,7 @@ case $netlists in
     exit 1
     ;;
 esac
-results=$build/results/asap7
+results=${build:-}/results/asap7
 gate_build=${GATE_BUILD:-$root/build/gate}/$netlists
 work=$gate_build/$name
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
@@ -44,9 +45,21 @@ case $name in
   gate_reset | gate_upset | gate_top | gate_chip) ;;
   *) fail "unknown bench, expected gate_reset, gate_upset, gate_top or gate_chip" ;;
 esac
+
+# The layout netlists are flat, so the copy modules that name the triplicated
+# registers are gone.
+if [ "$name" = gate_upset ] && [ "$netlists" != synth ]; then
+  fail "upset sites are found in the netlists of make synth only"
+fi
 [ -d "$cells" ] || fail "no ASAP7 cell models under FLOW_HOME"
 mkdir -p "$work"
 cell_models=$(ls "$cells"/asap7sc7p5t_*_RVT_*.v)
+
+# The layout key hashes the RTL of this checkout, so no other RTL can go with
+# the routed netlists.
+if [ "$netlists" = pnr ] && [ "$(realpath -m "$rtl")" != "$(realpath -m "$root/rtl")" ]; then
+  fail "OMR_RTL_ROOT names other RTL than the checkout that keys the layout runs"
+fi
 
 # Settings of a unit, as syn/config.mk makes them for make synth.
 synth_params() {
@@ -59,25 +72,67 @@ param() {
 }
 
 # Netlists of one unit into unit_files, its own first. A layout netlist
-# instantiates its macros by module name, so every omr_ cell it holds brings
-# in the netlist of that unit, and so on down.
+# instantiates its macros by module name, so the routed netlist of every macro
+# named in the unit's layout key comes along, and so on down.
 unit_netlists() {
-  local queue=("omr_$1") seen=" " part file
+  local queue unit key home file list
   unit_files=""
-  while [ ${#queue[@]} -gt 0 ]; do
-    part=${queue[0]}
-    queue=("${queue[@]:1}")
-    case $seen in *" $part "*) continue ;; esac
-    seen="$seen$part "
-    file=$results/$part/base/$stage
+  if [ "$netlists" = synth ]; then
+    file=$results/omr_$1/base/$stage
     if [ ! -f "$file" ]; then
-      missing="no $part netlist $stage, run make $netlists first"
+      missing="no omr_$1 netlist $stage, run make synth first"
       return 1
     fi
+    unit_files=$file
+    return 0
+  fi
+
+  if ! key=$(python3 "$root/scripts/pnr_key.py" "$1" 2>"$work/key.log"); then
+    missing="no layout key for omr_$1: $(tail -n 1 "$work/key.log")"
+    return 1
+  fi
+  queue=("$1 $key")
+  while [ ${#queue[@]} -gt 0 ]; do
+    set -- ${queue[0]}
+    unit=$1
+    key=$2
+    queue=("${queue[@]:1}")
+    case $unit_files in *"/omr_$unit/$key/"*) continue ;; esac
+    home=$cache/omr_$unit/$key
+    file=$home/results/asap7/omr_$unit/base/$stage
+    if [ ! -d "$home" ]; then
+      missing="omr_$unit has no layout run with key $key in $cache, run make pnr first"
+      return 1
+    elif [ ! -f "$home/finished" ]; then
+      missing="layout run $key of omr_$unit has not finished"
+      return 1
+    elif [ ! -f "$file" ]; then
+      missing="finished layout run $key of omr_$unit holds no $stage"
+      return 1
+    fi
+    if ! list=$(python3 "$root/scripts/pnr_key.py" --list "$unit" 2>"$work/key.log"); then
+      missing="no layout key for omr_$unit: $(tail -n 1 "$work/key.log")"
+      return 1
+    fi
+    echo "gate $name: omr_$unit from layout run $key"
     unit_files="$unit_files $file"
-    [ "$netlists" = pnr ] && queue+=($(grep -oE '^\s*omr_[A-Za-z0-9_]+\s' "$file" | tr -d ' \t' | sort -u))
+    while read -r unit key; do
+      queue+=("$unit $key")
+    done < <(echo "$list" | awk '$1 == "macro" { print $2, $3 }')
   done
+  unit_files=${unit_files# }
   return 0
+}
+
+# Cells that the netlists in $1 use and neither they nor the models in $2
+# define.
+unmodelled_cells() {
+  comm -23 <(
+    cat $1 | awk '/^[ \t]*[A-Za-z_][A-Za-z0-9_$]*[ \t]+(#|(\\[^ \t]+|[A-Za-z_][A-Za-z0-9_$]*)[ \t]*\()/ { print $1 }' |
+      grep -v -x -E 'module|macromodule|input|output|inout|wire|reg|assign|supply0|supply1' | sort -u
+  ) <(
+    cat $1 $2 | grep -oE '^\s*module\s+[A-Za-z_][A-Za-z0-9_$]*' | awk '{ print $2 }' | sort -u
+  ) | tr '\n' ' '
 }
 
 # gate_reset takes each unit it finds and fails for the other afterwards.
@@ -120,6 +175,12 @@ case $name in
         failed="$failed $unit netlist"
         continue
       fi
+      unmodelled=$(unmodelled_cells "$files" "$cell_models $cells/empty.v $root/dv/gate/fakeregfile_128x64.v")
+      if [ -n "$unmodelled" ]; then
+        echo "gate_reset $unit: no model for ${unmodelled% }"
+        failed="$failed $unit models"
+        continue
+      fi
       if ! iverilog -g2012 -I "$root/dv/gate" -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" \
         "$root/dv/gate/$bench.sv" \
         "$root/dv/gate/fakeregfile_128x64.v" $files $cell_models "$cells/empty.v" >"$work/${unit}_build.log" 2>&1; then
@@ -135,10 +196,7 @@ case $name in
     ;;
 
   # UPSETS UNDER TRAFFIC
-  # The layout netlists are flat, so the copy modules that name the
-  # triplicated registers are gone.
   gate_upset)
-    [ "$netlists" = synth ] || fail "upset sites are found in the netlists of make synth only"
     if ! python3 "$root/dv/gate/upset_sites.py" "$periphery" "$work/upset_sites.svh" >"$work/sites.log" 2>&1; then
       cat "$work/sites.log"
       fail "no upset sites in the netlist"
@@ -222,6 +280,10 @@ case $name in
       periphery=$small
       periphery_files=$small
     fi
+
+    # CELL MODELS
+    unmodelled=$(unmodelled_cells "$core_files $periphery_files" "$gate_models $root/dv/gate/fakeregfile_128x64.v")
+    [ -z "$unmodelled" ] || fail "no Verilator model for ${unmodelled% }"
 
     # The small periphery comes from the RTL named here and the core from
     # make synth or make pnr, so a core from other RTL shows in the broadcast
