@@ -128,10 +128,10 @@ unit_netlists() {
 # define.
 unmodelled_cells() {
   comm -23 <(
-    cat $1 | awk '/^[ \t]*[A-Za-z_][A-Za-z0-9_$]*[ \t]+(#|(\\[^ \t]+|[A-Za-z_][A-Za-z0-9_$]*)[ \t]*\()/ { print $1 }' |
+    cat $1 | awk '/^[ \t]*(\\[^ \t]+|[A-Za-z_][A-Za-z0-9_$]*)[ \t]+(#|(\\[^ \t]+|[A-Za-z_][A-Za-z0-9_$]*)[ \t]*\()/ { print $1 }' |
       grep -v -x -E 'module|macromodule|input|output|inout|wire|reg|assign|supply0|supply1' | sort -u
   ) <(
-    cat $1 $2 | grep -oE '^\s*module\s+[A-Za-z_][A-Za-z0-9_$]*' | awk '{ print $2 }' | sort -u
+    cat $1 $2 | grep -oE '^\s*module\s+(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)' | awk '{ print $2 }' | sort -u
   ) | tr '\n' ' '
 }
 
