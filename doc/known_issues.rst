@@ -83,9 +83,11 @@ Features not yet built
   stages on one edge, so both use flop models written from the Liberty
   functions. Icarus peaks at 4.9 GB while it reads a 56-column periphery.
 - No gate-level bench has run on the routed core or periphery of ``make pnr``,
-  because neither was finished when this landing closed. ``gate_reset`` passed
-  on stand-ins with their hierarchy, and ``gate_chip`` on such a stand-in was
-  Verilated in 5.9 GB but not compiled or run.
+  because neither was finished when this landing closed. ``gate_reset`` and
+  ``gate_top`` passed on the core after synthesis with 16 routed pixel
+  regions. ``gate_chip`` on a periphery stand-in of earlier RTL was Verilated
+  in 5.9 GB but not compiled or run, and the periphery bench of ``gate_reset``
+  needs about 4.8 GB.
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.

@@ -717,9 +717,11 @@ Gate level
 of the periphery and the core from X, one upset in every triplicated register
 group of the periphery under traffic, and top-level tests on a 2 x 2 chip
 built from the core netlist. With ``GATE_NETLISTS=pnr`` it takes the routed
-netlists of ``make pnr`` instead and runs the reset bench, the 2 x 2 chip and
-``gate_chip``, the 56-column periphery with a row of 56 cores. The benches and
-their results are in the verification plan.
+netlists of the finished ``make pnr`` runs whose keys match the checkout
+instead, and runs the reset bench, the 2 x 2 chip and ``gate_chip``, the
+56-column periphery with a row of 56 cores. No bench has run on the routed
+core or periphery yet. The benches and their results are in the verification
+plan.
 
 Layout
 ~~~~~~

@@ -756,18 +756,21 @@ none. ``gate_top`` now runs ``main`` at the density of ``top_main``.
 Netlists of ``make pnr``
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The routed core and periphery were not finished when this landing closed, so
-no bench has run on them. The routed netlists of the pixel region, the
-end-of-column FIFO, the merge node, the event builder, the formatter, the
-lanes and the loss summation hold only the two modelled flops and no
-physical-only cells. The benches were tried with ``GATE_NETLISTS=pnr`` on
-stand-ins with the hierarchy of the layout netlists. The periphery stand-in
-was synthesized with its eight hardened units as black boxes and joined to the
-routed merge node and to the synthesis netlists of the other seven units. The
-core stand-in was the core netlist of ``make synth`` above. Later the core
-netlist of the layout flow after synthesis, which places the pixel region as a
-macro, was run with the 16 routed pixel regions by the command of the core
-bench of ``gate_reset``.
+No bench has run on the routed core or periphery, because neither had
+finished when this landing closed. We ran what the finished units allowed.
+
+- The routed pixel region was run inside the core. The core netlist of the
+  layout flow after synthesis, which places the pixel region as a macro, was
+  set under the core's key in a copy of the layout cache beside the finished
+  pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
+  will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
+  on it with ``GATE_NETLISTS=pnr``. That pixel region was laid out with the
+  RTL of this landing and the constraints from before the reset port of a
+  hardened unit was timed.
+- The routed pixel region netlist was elaborated on its own in Icarus with the
+  platform's cell models and linted by Verilator with the models of
+  ``gate_top``. It holds 427 flops of the asynchronous-reset type, 427
+  tie-high cells and otherwise combinational cells, and no physical-only cell.
 
 .. list-table::
    :header-rows: 1
@@ -776,23 +779,32 @@ bench of ``gate_reset``.
      - Result
      - Wall time
      - Peak memory
-   * - ``gate_reset``
-     - passed, periphery and core
-     - 39 minutes, on the loaded machine
-     - 4.8 GB, while Icarus reads the periphery
-   * - ``gate_reset``, core of the layout flow
-     - passed
-     - 32 s build, 3 minutes run
-     - 1.1 GB
-   * - ``gate_top``
-     - as the second run above (the same core netlist)
+   * - ``gate_reset``, core with routed pixel regions
+     - passed (the periphery bench failed, having no netlist)
+     - 67 s
+     - 1.0 GB
+   * - ``gate_top``, core with routed pixel regions
+     - passed, ``main`` with 123,125 checks and ``regs`` with 122,486
+     - 13 minutes for the core library, the bench and both tests, with the
+       two-column periphery synthesized before (3 minutes, 0.3 GB)
+     - 1.4 GB
+   * - ``gate_reset``, periphery
+     - not run
      -
-     -
+     - about 4.8 GB expected, above what the machine could spare beside the
+       layout
    * - ``gate_chip``
-     - Verilator turned the 1 x 56 chip into 266 MB of C++, with the FIFO as
-       one class. It was not compiled or run.
-     - 22 minutes to Verilate
-     - 5.9 GB to Verilate
+     - not run
+     -
+     - over 5.9 GB expected
+
+The machine ran the layout and other long jobs beside these benches (load
+about 20 on 8 cores), so the times are long. On earlier RTL, ``gate_reset``
+passed on a periphery stand-in (its eight hardened units as black boxes,
+joined to the routed merge node and the synthesis netlists of the other seven)
+in 39 minutes, peaking at 4.8 GB while Icarus read the periphery. ``gate_chip``
+on that stand-in was Verilated into 266 MB of C++ in 22 minutes and 5.9 GB,
+with the FIFO as one class, but not compiled or run.
 
 ``gate_reset`` tests each output with the XOR of its bits, which is unknown
 when any bit is. Icarus 13.0 can report ``$isunknown`` of a concatenation whose
