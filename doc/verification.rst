@@ -764,13 +764,15 @@ finished when this landing closed. We ran what the finished units allowed.
   set under the core's key in a copy of the layout cache beside the finished
   pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
-  on it with ``GATE_NETLISTS=pnr``. That pixel region was laid out with the
-  RTL of this landing and the constraints from before the reset port of a
-  hardened unit was timed.
-- The routed pixel region netlist was elaborated on its own in Icarus with the
-  platform's cell models and linted by Verilator with the models of
-  ``gate_top``. It holds 427 flops of the asynchronous-reset type, 427
-  tie-high cells and otherwise combinational cells, and no physical-only cell.
+  on it with ``GATE_NETLISTS=pnr``.
+- The routed pixel region and end-of-column FIFO were elaborated on their own
+  in Icarus with the platform's cell models and linted by Verilator with the
+  models of ``gate_top``. Neither holds a physical-only cell. The pixel region
+  holds 427 flops with asynchronous reset and 427 tie-high cells, the FIFO
+  382 such flops, 382 tie-high cells and 496 ``DFFHQx4`` flops without reset.
+- A reset check from X for the FIFO alone, written by hand on the pattern of
+  the core bench and not kept, passed on the routed FIFO. The same check with
+  the reset never asserted failed on all 400 clocks.
 
 .. list-table::
    :header-rows: 1
@@ -781,17 +783,17 @@ finished when this landing closed. We ran what the finished units allowed.
      - Peak memory
    * - ``gate_reset``, core with routed pixel regions
      - passed (the periphery bench failed, having no netlist)
-     - 67 s
+     - 1 minute
      - 1.0 GB
    * - ``gate_top``, core with routed pixel regions
      - passed, ``main`` with 123,125 checks and ``regs`` with 122,486
-     - 13 minutes for the core library, the bench and both tests, with the
-       two-column periphery synthesized before (3 minutes, 0.3 GB)
+     - 16 minutes, of which 3.4 minutes (0.3 GB) synthesize the two-column
+       periphery
      - 1.4 GB
    * - ``gate_reset``, periphery
      - not run
      -
-     - about 4.8 GB expected, above what the machine could spare beside the
+     - about 4.8 GB expected, more than the machine could spare beside the
        layout
    * - ``gate_chip``
      - not run
