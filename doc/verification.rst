@@ -765,14 +765,45 @@ finished when this landing closed. We ran what the finished units allowed.
   pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
   on it with ``GATE_NETLISTS=pnr``.
-- The routed pixel region and end-of-column FIFO were elaborated on their own
-  in Icarus with the platform's cell models and linted by Verilator with the
-  models of ``gate_top``. Neither holds a physical-only cell. The pixel region
-  holds 427 flops with asynchronous reset and 427 tie-high cells, the FIFO
-  382 such flops, 382 tie-high cells and 496 ``DFFHQx4`` flops without reset.
-- A reset check from X for the FIFO alone, written by hand on the pattern of
-  the core bench and not kept, passed on the routed FIFO. The same check with
-  the reset never asserted failed on all 400 clocks.
+- The routed pixel region, end-of-column FIFO, merge node, event builder and
+  formatter were elaborated on their own in Icarus with the platform's cell
+  models and linted by Verilator with the models of ``gate_top``. None holds a
+  physical-only cell or a sequential cell other than the two modelled flops.
+  Each asynchronous-reset flop has a tie-high cell of its own, which the
+  simple cell models cover.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Cells
+       - Flops with reset
+       - ``DFFHQx4`` flops
+     * - pixel region
+       - 5,257
+       - 427
+       - 0
+     * - end-of-column FIFO
+       - 5,610
+       - 382
+       - 496
+     * - merge node
+       - 1,861
+       - 106
+       - 148
+     * - event builder
+       - 3,934
+       - 340
+       - 278
+     * - formatter
+       - 6,580
+       - 235
+       - 644
+
+- A reset check from X for the FIFO and for the merge node alone, written by
+  hand on the pattern of the core bench and not kept, passed on both routed
+  netlists. The same check with the reset never asserted failed on all 400
+  clocks.
 
 .. list-table::
    :header-rows: 1
