@@ -765,12 +765,12 @@ finished when this landing closed. We ran what the finished units allowed.
   pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
   on it with ``GATE_NETLISTS=pnr``.
-- The routed pixel region, end-of-column FIFO, merge node, event builder and
-  formatter were elaborated on their own in Icarus with the platform's cell
-  models and linted by Verilator with the models of ``gate_top``. None holds a
-  physical-only cell or a sequential cell other than the two modelled flops.
-  Each asynchronous-reset flop has a tie-high cell of its own, which the
-  simple cell models cover.
+- The routed pixel region, end-of-column FIFO, merge node, event builder,
+  formatter and trigger manager were elaborated on their own in Icarus with
+  the platform's cell models and linted by Verilator with the models of
+  ``gate_top``. None holds a physical-only cell or a sequential cell other
+  than the two modelled flops. Their tie cells, mostly one on the unused set
+  pin of each flop with reset, are covered by the simple cell models.
 
   .. list-table::
      :header-rows: 1
@@ -799,6 +799,10 @@ finished when this landing closed. We ran what the finished units allowed.
        - 6,580
        - 235
        - 644
+     * - trigger manager
+       - 30,817
+       - 1,190
+       - 4,096
 
 - A reset check from X for the FIFO and for the merge node alone, written by
   hand on the pattern of the core bench and not kept, passed on both routed
