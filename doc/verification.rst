@@ -596,8 +596,9 @@ combinational models and the two flop models described below.
 
 Each bench ends with one line, ``gate NAME: passed`` or ``gate NAME: FAILED``
 with the reason. It passes only when its bench printed a pass after its checks
-ran, and a missing netlist, tool or parameter fails it. ``gate_reset`` runs the core first and still runs
-a unit whose netlists it finds when those of the other are missing.
+ran, and a missing netlist, tool or parameter fails it. ``gate_reset`` runs the
+core first and still runs a unit whose netlists it finds when those of the
+other are missing.
 
 .. list-table::
    :header-rows: 1
@@ -836,7 +837,9 @@ finished when this landing closed. We ran what the finished units allowed.
      - over 5.9 GB expected
 
 The machine ran the layout and other long jobs beside these benches (load
-about 20 on 8 cores), so the times are long. On earlier RTL, ``gate_reset``
+about 20 on 8 cores), so the times are long. The routed core and periphery
+take ``make gate GATE_NETLISTS=pnr`` once their runs have finished, and
+``gate_chip`` needs the machine to itself. On earlier RTL, ``gate_reset``
 passed on a periphery stand-in (its eight hardened units as black boxes,
 joined to the routed merge node and the synthesis netlists of the other seven)
 in 39 minutes, peaking at 4.8 GB while Icarus read the periphery. ``gate_chip``
