@@ -767,7 +767,7 @@ finished when this landing closed. We ran what the finished units allowed.
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
   on it with ``GATE_NETLISTS=pnr``.
 - The routed pixel region, end-of-column FIFO, merge node, event builder,
-  formatter and trigger manager were elaborated on their own in Icarus with
+  formatter, trigger manager, register file and loss sum were elaborated on their own in Icarus with
   the platform's cell models and linted by Verilator with the models of
   ``gate_top``. None holds a physical-only cell or a sequential cell other
   than the two modelled flops. Their tie cells, mostly one on the unused set
@@ -804,6 +804,14 @@ finished when this landing closed. We ran what the finished units allowed.
        - 30,817
        - 1,190
        - 4,096
+     * - register file
+       - 12,667
+       - 1,669
+       - 481
+     * - loss sum
+       - 6,139
+       - 780
+       - 0
 
 - A reset check from X for the FIFO and for the merge node alone, written by
   hand on the pattern of the core bench and not kept, passed on both routed
