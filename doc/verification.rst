@@ -766,8 +766,8 @@ finished when this landing closed. We ran what the finished units allowed.
   pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
   on it with ``GATE_NETLISTS=pnr``.
-- The routed pixel region, end-of-column FIFO, merge node, event builder,
-  formatter, trigger manager, register file and loss sum were elaborated on their own in Icarus with
+- The routed pixel region and the eight hardened units of the periphery were
+  elaborated on their own in Icarus with
   the platform's cell models and linted by Verilator with the models of
   ``gate_top``. None holds a physical-only cell or a sequential cell other
   than the two modelled flops. Their tie cells, mostly one on the unused set
@@ -812,6 +812,10 @@ finished when this landing closed. We ran what the finished units allowed.
        - 6,139
        - 780
        - 0
+     * - lanes
+       - 8,788
+       - 1,062
+       - 264
 
 - A reset check from X for the FIFO and for the merge node alone, written by
   hand on the pattern of the core bench and not kept, passed on both routed
