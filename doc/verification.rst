@@ -767,11 +767,11 @@ finished when this landing closed. We ran what the finished units allowed.
   will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
   on it with ``GATE_NETLISTS=pnr``.
 - The routed pixel region and the eight hardened units of the periphery were
-  elaborated on their own in Icarus with
-  the platform's cell models and linted by Verilator with the models of
-  ``gate_top``. None holds a physical-only cell or a sequential cell other
-  than the two modelled flops. Their tie cells, mostly one on the unused set
-  pin of each flop with reset, are covered by the simple cell models.
+  elaborated on their own in Icarus with the platform's cell models and
+  linted by Verilator with the models of ``gate_top``. None holds a
+  physical-only cell or a sequential cell other than the two modelled flops.
+  Their tie cells, mostly one on the unused set pin of each flop with reset,
+  are covered by the simple cell models.
 
   .. list-table::
      :header-rows: 1
