@@ -573,17 +573,32 @@ Gate level
 
 ``make gate`` runs the gate-level benches on the netlists of ``make synth``, or
 on the routed netlists of ``make pnr`` (``6_final.v``) with
-``GATE_NETLISTS=pnr``. It reads them from ``build/synth`` and ``build/pnr`` or
-from the folders in ``SYNTH_BUILD`` and ``PNR_BUILD``, and ``OMR_RTL_ROOT``
-names the RTL they were made from when that is not the working tree. A layout
-netlist instantiates its macros by module name, so every ``omr_`` cell in it
-brings in the routed netlist of that unit: the core takes its 16 pixel
-regions, and the periphery its end-of-column FIFOs, merge nodes, trigger
-manager and any other unit hardened for it. Each bench ends with one line,
-``gate NAME: passed`` or ``gate NAME: FAILED`` with the reason. It passes only
-when its bench printed a pass after its checks ran, and a missing netlist,
-tool or parameter fails it. ``gate_reset`` runs the core first and still runs
-a unit whose netlists it finds when those of the other are missing.
+``GATE_NETLISTS=pnr``. The synthesis netlists are read from ``build/synth`` or
+the folder in ``SYNTH_BUILD``, and ``OMR_RTL_ROOT`` names the RTL they were
+made from when that is not the working tree.
+
+A routed netlist is taken from the layout cache (``PNR_CACHE``, the same
+default as ``make pnr``), from the run whose key ``scripts/pnr_key.py`` gives
+for the checkout, and only when that run has finished. The bench prints the
+unit and key of every run it takes. A unit whose run is missing, unfinished or
+without its netlist fails the bench with the unit and key in the message, and
+a run of any other key is never used. The key covers the RTL of the checkout,
+so ``OMR_RTL_ROOT`` cannot name other RTL with ``GATE_NETLISTS=pnr``. A layout
+netlist instantiates its macros by module name, and the key of a unit lists
+the keys of its macros, so the routed netlists of those runs come along: the
+core takes its 16 pixel regions, and the periphery its end-of-column FIFOs,
+merge nodes and the six other units hardened for it.
+
+Before a build the bench collects the cells that the netlists instantiate and
+fails, naming them, when one has no model. Icarus reads the platform's cell
+models and its empty models of the physical-only cells. Verilator reads the
+combinational models and the two flop models described below.
+
+Each bench ends with one line, ``gate NAME: passed`` or ``gate NAME: FAILED``
+with the reason. It passes only when its bench printed a pass after its checks
+ran, and a missing netlist, tool or parameter fails it. ``gate_reset`` runs the
+core first and still runs a unit whose netlists it finds when those of the
+other are missing.
 
 .. list-table::
    :header-rows: 1
@@ -742,18 +757,70 @@ none. ``gate_top`` now runs ``main`` at the density of ``top_main``.
 Netlists of ``make pnr``
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-The routed core and periphery were not finished when this landing closed, so
-no bench has run on them. The routed netlists of the pixel region, the
-end-of-column FIFO, the merge node, the event builder, the formatter, the
-lanes and the loss summation hold only the two modelled flops and no
-physical-only cells. The benches were tried with ``GATE_NETLISTS=pnr`` on
-stand-ins with the hierarchy of the layout netlists. The periphery stand-in
-was synthesized with its eight hardened units as black boxes and joined to the
-routed merge node and to the synthesis netlists of the other seven units. The
-core stand-in was the core netlist of ``make synth`` above. Later the core
-netlist of the layout flow after synthesis, which places the pixel region as a
-macro, was run with the 16 routed pixel regions by the command of the core
-bench of ``gate_reset``.
+No bench has run on the routed core or periphery, because neither had
+finished when this landing closed. We ran what the finished units allowed.
+
+- The routed pixel region was run inside the core. The core netlist of the
+  layout flow after synthesis, which places the pixel region as a macro, was
+  set under the core's key in a copy of the layout cache beside the finished
+  pixel region run, so that ``dv/gate/run.sh`` took both by their keys as it
+  will take the routed core. ``gate_reset`` (core bench) and ``gate_top`` ran
+  on it with ``GATE_NETLISTS=pnr``.
+- The routed pixel region and the eight hardened units of the periphery were
+  elaborated on their own in Icarus with the platform's cell models and
+  linted by Verilator with the models of ``gate_top``. None holds a
+  physical-only cell or a sequential cell other than the two modelled flops.
+  Their tie cells, mostly one on the unused set pin of each flop with reset,
+  are covered by the simple cell models.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Cells
+       - Flops with reset
+       - ``DFFHQx4`` flops
+     * - pixel region
+       - 5,257
+       - 427
+       - 0
+     * - end-of-column FIFO
+       - 5,610
+       - 382
+       - 496
+     * - merge node
+       - 1,861
+       - 106
+       - 148
+     * - event builder
+       - 3,934
+       - 340
+       - 278
+     * - formatter
+       - 6,580
+       - 235
+       - 644
+     * - trigger manager
+       - 30,817
+       - 1,190
+       - 4,096
+     * - register file
+       - 12,667
+       - 1,669
+       - 481
+     * - loss sum
+       - 6,139
+       - 780
+       - 0
+     * - lanes
+       - 8,788
+       - 1,062
+       - 264
+
+- A reset check from X for the FIFO and for the merge node alone, written by
+  hand on the pattern of the core bench and not kept, passed on both routed
+  netlists. The same check with the reset never asserted failed on all 400
+  clocks.
 
 .. list-table::
    :header-rows: 1
@@ -762,23 +829,34 @@ bench of ``gate_reset``.
      - Result
      - Wall time
      - Peak memory
-   * - ``gate_reset``
-     - passed, periphery and core
-     - 39 minutes, on the loaded machine
-     - 4.8 GB, while Icarus reads the periphery
-   * - ``gate_reset``, core of the layout flow
-     - passed
-     - 32 s build, 3 minutes run
-     - 1.1 GB
-   * - ``gate_top``
-     - as the second run above (the same core netlist)
+   * - ``gate_reset``, core with routed pixel regions
+     - passed (the periphery bench failed, having no netlist)
+     - 1 minute
+     - 1.0 GB
+   * - ``gate_top``, core with routed pixel regions
+     - passed, ``main`` with 123,125 checks and ``regs`` with 122,486
+     - 16 minutes, of which 3.4 minutes (0.3 GB) synthesize the two-column
+       periphery
+     - 1.4 GB
+   * - ``gate_reset``, periphery
+     - not run
      -
-     -
+     - about 4.8 GB expected, more than the machine could spare beside the
+       layout
    * - ``gate_chip``
-     - Verilator turned the 1 x 56 chip into 266 MB of C++, with the FIFO as
-       one class. It was not compiled or run.
-     - 22 minutes to Verilate
-     - 5.9 GB to Verilate
+     - not run
+     -
+     - over 5.9 GB expected
+
+The machine ran the layout and other long jobs beside these benches (load
+about 20 on 8 cores), so the times are long. The routed core and periphery
+take ``make gate GATE_NETLISTS=pnr`` once their runs have finished, and
+``gate_chip`` needs the machine to itself. On earlier RTL, ``gate_reset``
+passed on a periphery stand-in (its eight hardened units as black boxes,
+joined to the routed merge node and the synthesis netlists of the other seven)
+in 39 minutes, peaking at 4.8 GB while Icarus read the periphery. ``gate_chip``
+on that stand-in was Verilated into 266 MB of C++ in 22 minutes and 5.9 GB,
+with the FIFO as one class, but not compiled or run.
 
 ``gate_reset`` tests each output with the XOR of its bits, which is unknown
 when any bit is. Icarus 13.0 can report ``$isunknown`` of a concatenation whose
