@@ -834,9 +834,9 @@ finished when this landing closed. We ran what the finished units allowed.
      - 1 minute
      - 1.0 GB
    * - ``gate_top``, core with routed pixel regions
-     - passed, ``main`` with 123,125 checks and ``regs`` with 122,486
-     - 16 minutes, of which 3.4 minutes (0.3 GB) synthesize the two-column
-       periphery
+     - passed, ``main`` with 123,225 checks and ``regs`` with 122,522
+     - 16 minutes from scratch, of which 3.4 minutes (0.3 GB) synthesize the
+       two-column periphery, and 4.5 minutes with the core library kept
      - 1.4 GB
    * - ``gate_reset``, periphery
      - not run
