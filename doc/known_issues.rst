@@ -188,12 +188,11 @@ Checks with reduced scope
   only, and ``make test`` runs the short ``top_large_short`` at that size
   (four triggers). ``make test-top`` was not run in this landing.
 - The inefficiency on the RTL chip at 48 x 2 cores was measured over 12,000
-  triggers in six segments, four of them from the earlier landing, because
-  20,000 take about 10 core-hours at 170 clocks per second. Of the six
-  segments started in this landing, four were stopped unfinished on the
-  shared machine. The 8 x 8 chip was run over 20,000 triggers. Both
-  design-point runs are from the RTL before the lost-hit flag and were not
-  repeated on it, because this landing gave the machine to the layout.
+  triggers in six segments, on the RTL before the lost-hit flag, four of
+  them on an earlier RTL than the other two, because 20,000 take about 10
+  core-hours at 170 clocks per second. It was not repeated on the RTL with
+  the flag, because this landing gave the machine to the layout. The 8 x 8
+  chip was run over 20,000 triggers on the RTL with the flag.
 - The region targets have no cross-check on the RTL chip at 192 x 224 at the
   design point. ``make perf`` runs that size only on one lane at 1.5 times
   the rate.

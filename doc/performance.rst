@@ -236,8 +236,9 @@ Results
      - pass
    * - inefficiency on the RTL chip, 8 x 8 cores
      - below 0.1 %, 20,000 triggers
-     - 0.0013 % (1 of 76,554 hits)
-     - ``omr_top``, 20,000 triggers in five segments
+     - 0.0066 % (5 of 76,199 hits)
+     - ``omr_top`` with the lost-hit flag, 20,000 triggers in ten segments
+       (seeds 1 to 10), started by hand with the plusargs of ``make perf``
      - pass
    * - inefficiency on the RTL chip, 48 x 2 cores
      - below 0.1 %, 20,000 triggers
