@@ -24,7 +24,7 @@ echo "pnr: runs in $PNR_CACHE"
 
 # harden UNIT TARGET CORES: one run of the flow, its log in its work folder
 harden() {
-  local unit=$1 target=$2 cores=$3 key home macro macro_key vars=()
+  local unit=$1 target=$2 cores=$3 key inputs home macro macro_key lock vars=()
   key=$(python3 "$OMR_ROOT/scripts/pnr_key.py" "$unit") || {
     echo "pnr $unit: FAILED (no key)"
     return 1
@@ -34,14 +34,19 @@ harden() {
     echo "pnr $unit: run $key finished earlier, used again"
     return 0
   fi
-  for macro in $(python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit" | awk '$1 == "macro" { print $2 }'); do
-    macro_key=$(python3 "$OMR_ROOT/scripts/pnr_key.py" "$macro")
+
+  # The input list names each macro with its key.
+  inputs=$(python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit") || {
+    echo "pnr $unit: FAILED (no input list)"
+    return 1
+  }
+  while read -r macro macro_key; do
     if [ ! -f "$PNR_CACHE/omr_$macro/$macro_key/finished" ]; then
       echo "pnr $unit: FAILED (macro $macro has no finished run $macro_key)"
       return 1
     fi
     vars+=("OMR_HOME_$macro=$PNR_CACHE/omr_$macro/$macro_key")
-  done
+  done < <(awk '$1 == "macro" { print $2, $3 }' <<<"$inputs")
   mkdir -p "$home"
 
   # Two runs of one key would write the same folder, so the second stops.
@@ -50,7 +55,7 @@ harden() {
     echo "pnr $unit: FAILED (run $key is in progress in another make pnr)"
     return 1
   fi
-  python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit" >"$home/inputs.txt"
+  echo "$inputs" >"$home/inputs.txt"
   echo "pnr $unit: run $key started $(date +%T) with $cores threads"
   local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk"
     WORK_HOME="$home" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 OMR_UNIT="$unit" NUM_CORES="$cores" "${vars[@]}")
