@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Key of one make pnr run: python3 scripts/pnr_key.py [--list] UNIT
+"""Key of one make pnr run: python3 scripts/pnr_key.py [--list] UNIT | --cache
 
 The key is a SHA-256 over everything that shapes the layout of the unit: the
 RTL files its hierarchy reads (found by following omr_ names from its top
 module), the include files, the configuration, SDC and layout scripts of
 syn/, the versions of the flow's tools, and the keys of the macros the unit
-places. --list prints the inputs instead of the key."""
+places. --list prints the inputs instead of the key, and --cache the folder
+that holds the runs."""
 import hashlib
+import os
 import pathlib
 import re
 import subprocess
@@ -22,6 +24,14 @@ LAYOUT_FILES = ["syn/config.mk", "syn/constraints.sdc", "syn/keep_units.tcl",
                 "scripts/flatten_list.sh"]
 # Only a level that places macros reads these.
 PLACEMENT_FILES = ["syn/place_macros.tcl", "syn/place_pins.tcl"]
+
+
+def cache():
+    """PNR_CACHE, or oman-roc/pnr in the user's cache folder."""
+    if os.environ.get("PNR_CACHE"):
+        return pathlib.Path(os.environ["PNR_CACHE"])
+    home = os.environ.get("HOME") or "/tmp"
+    return pathlib.Path(os.environ.get("XDG_CACHE_HOME") or f"{home}/.cache") / "oman-roc/pnr"
 
 
 def run(command):
@@ -84,7 +94,9 @@ def key(unit):
 
 
 if __name__ == "__main__":
-    if len(sys.argv) == 3 and sys.argv[1] == "--list":
+    if sys.argv[1:] == ["--cache"]:
+        print(cache())
+    elif len(sys.argv) == 3 and sys.argv[1] == "--list":
         print("\n".join(inputs(sys.argv[2])))
     elif len(sys.argv) == 2:
         print(key(sys.argv[1]))

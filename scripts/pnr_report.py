@@ -4,13 +4,14 @@
 Reads each unit's run from PNR_CACHE under the key of this checkout's sources.
 --rst prints the table as a list-table for the performance note."""
 import json
-import os
 import pathlib
 import re
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+from pnr_key import cache  # noqa: E402
 
 UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_manager",
          "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
@@ -31,12 +32,6 @@ def metric(path, key):
     if not isinstance(value, (int, float)):
         raise Missing(f"{key} in {path.name} is {value!r}")
     return value
-
-
-def cache():
-    default = pathlib.Path(os.environ.get("XDG_CACHE_HOME") or
-                           pathlib.Path(os.environ.get("HOME", "/tmp")) / ".cache")
-    return pathlib.Path(os.environ.get("PNR_CACHE") or default / "oman-roc/pnr")
 
 
 def read_unit(unit):

@@ -8,7 +8,8 @@
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 export OMR_ROOT=$root
-export PNR_CACHE=${PNR_CACHE:-${XDG_CACHE_HOME:-${HOME:-/tmp}/.cache}/oman-roc/pnr}
+export PNR_CACHE
+PNR_CACHE=$(python3 "$root/scripts/pnr_key.py" --cache) || exit 1
 export TMPDIR=/tmp
 # The critical chain (pixel region, core, matrix) takes PNR_CORES threads,
 # and the periphery's macros run PNR_JOBS at a time with two threads each.

@@ -17,7 +17,7 @@ case $netlists in
     stage=1_2_yosys.v
     ;;
   pnr)
-    cache=${PNR_CACHE:-${XDG_CACHE_HOME:-${HOME:-/tmp}/.cache}/oman-roc/pnr}
+    cache=$(python3 "$root/scripts/pnr_key.py" --cache) || exit 1
     stage=6_final.v
     ;;
   *)
