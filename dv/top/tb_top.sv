@@ -21,6 +21,7 @@ module tb_top #(
 `include "top_calib.svh"
 `include "top_cmd_slip.svh"
 `include "top_dr1.svh"
+`include "top_dr1_tags_dry.svh"
 `include "top_dr2.svh"
 `include "top_dr3.svh"
 `include "top_dr5.svh"
@@ -29,6 +30,7 @@ module tb_top #(
 `include "top_event_limit.svh"
 `include "top_ecr_bcr.svh"
 `include "top_ecr_tags.svh"
+`include "top_ecr_tags_flood.svh"
 `include "top_expiry.svh"
 `include "top_lanes.svh"
 `include "top_lf1.svh"
@@ -51,9 +53,10 @@ module tb_top #(
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test named, pass +test=NAME");
     $display("test %s, %0d x %0d cores, buffer depth %0d, %0d tags, maximum latency %0d", name, CORE_ROWS, CORE_COLS,
              BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY);
-    if (!(name inside {"bcid_wrap", "buffer_fill", "burst", "calib", "cmd_slip", "dr1", "dr2", "dr3", "dr5", "dr7", "dr8",
-                       "ecr_bcr", "ecr_tags", "event_limit", "expiry", "lanes", "large", "large_event", "lf1", "lf2", "main",
-                       "params", "regs", "reset", "reset_access", "seu", "token_loss", "watchdog"}))
+    if (!(name inside {"bcid_wrap", "buffer_fill", "burst", "calib", "cmd_slip", "dr1", "dr1_tags_dry", "dr2", "dr3", "dr5",
+                       "dr7", "dr8", "ecr_bcr", "ecr_tags", "ecr_tags_flood", "event_limit", "expiry", "lanes", "large",
+                       "large_event", "lf1", "lf2", "main", "params", "regs", "reset", "reset_access", "seu", "token_loss",
+                       "watchdog"}))
       $fatal(1, "unknown test %s", name);
   end
 
@@ -69,6 +72,7 @@ module tb_top #(
   `OMR_TB_TEST(calib)
   `OMR_TB_TEST(cmd_slip)
   `OMR_TB_TEST(dr1)
+  `OMR_TB_TEST(dr1_tags_dry)
   `OMR_TB_TEST(dr2)
   `OMR_TB_TEST(dr3)
   `OMR_TB_TEST(dr5)
@@ -76,6 +80,7 @@ module tb_top #(
   `OMR_TB_TEST(dr8)
   `OMR_TB_TEST(ecr_bcr)
   `OMR_TB_TEST(ecr_tags)
+  `OMR_TB_TEST(ecr_tags_flood)
   `OMR_TB_TEST(event_limit)
   `OMR_TB_TEST(expiry)
   `OMR_TB_TEST(lanes)
