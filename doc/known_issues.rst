@@ -20,7 +20,20 @@ Missed targets
 Failing tests
 -------------
 
-No test is known to fail.
+- Test ``top_dr1_tags_dry``: on seed 1 it leaves 572 possible losses open
+  against a limit of 34 for 3,434 hits checked, and 91 lost flags against a
+  limit of 14 for 280 events. Its 13 open empty flags are within their limit
+  of 14. The output falls behind by up to 263 crossings, so the release window
+  of a triggered entry spans the backlog of the block FIFO and an edge that
+  meets a full region cannot be judged. No hit or flag disagreed with the
+  model.
+- Test ``top_ecr_tags_flood``: on seed 1 it leaves 8 empty flags open against
+  a limit of 6 for 124 events, and 13 lost flags against a limit of 6. Its 17
+  possible losses are within their limit of 45. The tag decisions of the storm
+  fall within the close bounds of the events ahead of them, which the
+  specification bounds from above only through the lanes. The ECR was
+  executed while the tag pool was dry, and no hit or flag disagreed with the
+  model.
 
 Features not yet built
 ----------------------

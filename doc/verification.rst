@@ -186,13 +186,15 @@ test allows none.
    * - Pressure
      - Tests
    * - buffers
-     - ``top_dr1``, ``top_expiry``, ``top_reset`` (latency of 500 crossings
-       after each reset), ``top_seu`` (bursts on triggered crossings),
+     - ``top_dr1``, ``top_dr1_tags_dry``, ``top_ecr_tags_flood``,
+       ``top_expiry``, ``top_reset`` (latency of 500 crossings after each
+       reset), ``top_seu`` (bursts on triggered crossings),
        ``top_buffer_fill``, and the buffer fill of ``top_params_low``,
        ``top_params_high`` and ``top_latency500``
    * - tags
-     - ``top_dr8``, ``top_ecr_tags``, the back-pressure part of
-       ``top_watchdog`` and the trigger storm of ``top_params_low``
+     - ``top_dr8``, ``top_ecr_tags``, ``top_dr1_tags_dry``,
+       ``top_ecr_tags_flood``, the back-pressure part of ``top_watchdog`` and
+       the trigger storm of ``top_params_low``
 
 The limits follow from the release bounds. An untriggered entry is judged
 exactly, so only an edge that meets a full region while one of its triggered
@@ -229,6 +231,20 @@ their traffic so that no decision falls inside such a window.
   storms carry two random hits per crossing and fill no region buffer. The
   storm of ``top_params_low`` runs its eight tags dry on one lane with four
   hits per crossing.
+
+Two more tests keep the storms of ``top_dr1`` and ``top_ecr_tags`` as they
+were before this reshaping, so the decisions inside a backlog are still made
+and counted. Both declare buffer and tag pressure and are judged by the same
+limits. They exceed them and are listed among the failing tests of the known
+issues.
+
+- ``top_dr1_tags_dry`` sends hits anywhere in core row 0 with a trigger in
+  every crossing, 160 crossings at a density of 0.02 and a latency of 100,
+  then 120 at 0.05 and 30. The output falls behind, holds its events open and
+  runs the tag pool dry while regions fill.
+- ``top_ecr_tags_flood`` sends 60 random hits and a trigger in every crossing
+  for 72 crossings on one lane, with the ECR while every tag is in flight,
+  then 40 hits for 60 crossings on four lanes. Some regions fill.
 
 A lost flag is open only when an edge of one of the two crossings it reads
 meets a region whose entries lie between their bounds, and it is counted once
