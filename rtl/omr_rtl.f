@@ -7,6 +7,7 @@ ${OMR_ROOT}/rtl/wrap/omr_bcast_reg.sv
 ${OMR_ROOT}/rtl/wrap/omr_bcast_delay.sv
 ${OMR_ROOT}/rtl/wrap/omr_reset_sync.sv
 ${OMR_ROOT}/rtl/wrap/omr_bit_sync.sv
+${OMR_ROOT}/rtl/wrap/omr_pixel_sampler.sv
 ${OMR_ROOT}/rtl/wrap/omr_ram_1r1w.sv
 ${OMR_ROOT}/rtl/wrap/omr_fifo.sv
 ${OMR_ROOT}/rtl/wrap/omr_skid.sv

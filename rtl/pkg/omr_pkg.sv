@@ -5,6 +5,7 @@ package omr_pkg;
   localparam int unsigned PHASES = 8;  // readout clocks per crossing
   localparam int unsigned PHASE_W = 3;
   localparam int unsigned BCAST_LATENCY = 8;  // spine launch to region, in clocks
+  localparam logic [PHASE_W-1:0] SAMPLE_PHASE = PHASE_W'(5);  // discriminator sampling phase
   localparam int unsigned RESET_STAGES = 4;  // reset distribution after the synchronizer
   localparam int unsigned DECODE_DELAY = 2;  // decision strobe to command pulse, in clocks
 
@@ -107,6 +108,7 @@ package omr_pkg;
   typedef struct packed {
     logic                 bx_strobe;  // last clock of a crossing
     logic [STAMP_W-1:0]   bx_stamp;  // stamp of that crossing
+    logic                 sample_strobe;  // discriminator sampling clock, phase 5
     logic                 expire_valid;
     logic [STAMP_W-1:0]   expire_stamp;
     logic                 trig_valid;
@@ -123,6 +125,7 @@ package omr_pkg;
   typedef struct packed {
     logic                 bx_strobe;
     logic [STAMP_W-1:0]   bx_stamp;
+    logic                 sample_strobe;
     logic                 expire_valid;
     logic [STAMP_W-1:0]   expire_stamp;
     logic                 trig_valid;
@@ -140,18 +143,19 @@ package omr_pkg;
 
   function automatic bcast_t bcast_join(bcast_timing_t timing, bcast_setup_t setup);
     bcast_t bcast;
-    bcast.bx_strobe    = timing.bx_strobe;
-    bcast.bx_stamp     = timing.bx_stamp;
-    bcast.expire_valid = timing.expire_valid;
-    bcast.expire_stamp = timing.expire_stamp;
-    bcast.trig_valid   = timing.trig_valid;
-    bcast.trig_stamp   = timing.trig_stamp;
-    bcast.trig_tag     = timing.trig_tag;
-    bcast.flush        = timing.flush;
-    bcast.tot_limit    = setup.tot_limit;
-    bcast.tw_enable    = setup.tw_enable;
-    bcast.tw_threshold = setup.tw_threshold;
-    bcast.pixcfg       = setup.pixcfg;
+    bcast.bx_strobe     = timing.bx_strobe;
+    bcast.bx_stamp      = timing.bx_stamp;
+    bcast.sample_strobe = timing.sample_strobe;
+    bcast.expire_valid  = timing.expire_valid;
+    bcast.expire_stamp  = timing.expire_stamp;
+    bcast.trig_valid    = timing.trig_valid;
+    bcast.trig_stamp    = timing.trig_stamp;
+    bcast.trig_tag      = timing.trig_tag;
+    bcast.flush         = timing.flush;
+    bcast.tot_limit     = setup.tot_limit;
+    bcast.tw_enable     = setup.tw_enable;
+    bcast.tw_threshold  = setup.tw_threshold;
+    bcast.pixcfg        = setup.pixcfg;
     return bcast;
   endfunction
 

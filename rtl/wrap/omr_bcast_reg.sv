@@ -19,18 +19,19 @@ module omr_bcast_reg
   bcast_setup_t  setup_q;
 
   always_comb begin
-    timing_d.bx_strobe    = d_i.bx_strobe;
-    timing_d.bx_stamp     = d_i.bx_stamp;
-    timing_d.expire_valid = d_i.expire_valid;
-    timing_d.expire_stamp = d_i.expire_stamp;
-    timing_d.trig_valid   = d_i.trig_valid;
-    timing_d.trig_stamp   = d_i.trig_stamp;
-    timing_d.trig_tag     = d_i.trig_tag;
-    timing_d.flush        = d_i.flush;
-    setup_d.tot_limit     = d_i.tot_limit;
-    setup_d.tw_enable     = d_i.tw_enable;
-    setup_d.tw_threshold  = d_i.tw_threshold;
-    setup_d.pixcfg        = d_i.pixcfg;
+    timing_d.bx_strobe     = d_i.bx_strobe;
+    timing_d.bx_stamp      = d_i.bx_stamp;
+    timing_d.sample_strobe = d_i.sample_strobe;
+    timing_d.expire_valid  = d_i.expire_valid;
+    timing_d.expire_stamp  = d_i.expire_stamp;
+    timing_d.trig_valid    = d_i.trig_valid;
+    timing_d.trig_stamp    = d_i.trig_stamp;
+    timing_d.trig_tag      = d_i.trig_tag;
+    timing_d.flush         = d_i.flush;
+    setup_d.tot_limit      = d_i.tot_limit;
+    setup_d.tw_enable      = d_i.tw_enable;
+    setup_d.tw_threshold   = d_i.tw_threshold;
+    setup_d.pixcfg         = d_i.pixcfg;
   end
 
   // TIMING FIELDS
