@@ -54,6 +54,7 @@ module omr_core
 
   // PIXEL CONFIGURATION
   pixel_cfg_t [CORE_SIZE-1:0][CORE_SIZE-1:0] cfg;
+  logic       [CORE_SIZE-1:0][CORE_SIZE-1:0] sampled;  // second sampler stage, [row][col]
 
   omr_core_config u_config (
       .clk_i       (clk_i),
@@ -89,6 +90,7 @@ module omr_core
   logic [REGIONS-1:0]                        region_loss;
   logic [REGIONS-1:0]                        region_match;
   logic [REGIONS-1:0][ TAG_W-1:0]            region_match_tag;
+  logic [REGIONS-1:0][PIXELS-1:0]            region_sampled;  // second sampler stage
   logic [  TAG_W-1:0]                        read_tag;
   logic                                      read_active;
 
@@ -102,6 +104,7 @@ module omr_core
       localparam int unsigned COL = 2 * (region % REGION_COLS) + pixel % 2;
       assign discriminator[pixel] = discriminator_i[ROW][COL];
       assign enable[pixel] = cfg[ROW][COL].enable;
+      assign sampled[ROW][COL] = region_sampled[region][pixel];
     end
 
     omr_pixel_region #(
@@ -112,6 +115,7 @@ module omr_core
         .bcast_i        (bcast_q),
         .discriminator_i(discriminator),
         .enable_i       (enable),
+        .sampled_o      (region_sampled[region]),
         .read_tag_i     (read_tag),
         .read_active_i  (read_active),
         .tagged_o       (region_tagged[region]),
@@ -220,10 +224,10 @@ module omr_core
   assign lost_o = lost_q;
 
   // HIT-OR GROUPS
-  // Group g = 2*(row mod 2) + (col mod 2). Loaded on the strobe that samples
-  // the crossing, so the value holds for the following crossing. The regions
-  // hold their loss bits for that crossing, so the loss bit loaded here is
-  // one crossing behind the groups and ignores the hit-OR enables.
+  // Group g = 2*(row mod 2) + (col mod 2). Loaded from the second sampler
+  // stage on the strobe, so the value holds for the following crossing. The
+  // regions hold their loss bits for that crossing, so the loss bit loaded
+  // here is one crossing behind the groups and ignores the hit-OR enables.
   hit_or_t hit_or_d;
   hit_or_t hit_or_q;
 
@@ -232,7 +236,7 @@ module omr_core
     for (int row = 0; row < CORE_SIZE; row++) begin
       for (int col = 0; col < CORE_SIZE; col++) begin
         hit_or_d.group[2*(row%2)+(col%2)] = hit_or_d.group[2*(row%2)+(col%2)] |
-            (discriminator_i[row][col] & cfg[row][col].hit_or_en);
+            (sampled[row][col] & cfg[row][col].hit_or_en);
       end
     end
     hit_or_d.lost = |region_loss;

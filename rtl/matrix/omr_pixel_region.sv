@@ -11,6 +11,7 @@ module omr_pixel_region
     input  bcast_t                                    bcast_i,
     input  logic   [PIXELS_PER_REGION-1:0]            discriminator_i,
     input  logic   [PIXELS_PER_REGION-1:0]            enable_i,
+    output logic   [PIXELS_PER_REGION-1:0]            sampled_o,
     input  logic   [            TAG_W-1:0]            read_tag_i,
     input  logic                                      read_active_i,
     output logic                                      tagged_o,
@@ -49,6 +50,34 @@ module omr_pixel_region
 
   `OMR_ASSERT_INIT(a_buffer_depth, BUFFER_DEPTH >= 4 && BUFFER_DEPTH <= 16)
 
+  // DISCRIMINATOR SAMPLER
+  // Stage one loads in the clock of sample_strobe, which ends on the sampling
+  // instant, and stage two in the clock after it, so stage two is settled
+  // before the strobe takes it.
+  logic              second_en_q;
+  logic [PIXELS-1:0] sampled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_en_q <= 1'b0;
+    end else begin
+      second_en_q <= bcast_i.sample_strobe;
+    end
+  end
+
+  omr_pixel_sampler #(
+      .WIDTH(PIXELS)
+  ) u_sampler (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .first_en_i (bcast_i.sample_strobe),
+      .second_en_i(second_en_q),
+      .d_i        (discriminator_i),
+      .q_o        (sampled)
+  );
+
+  assign sampled_o = sampled;
+
   // PIXEL FRONT END
   logic       [PIXELS-1:0]            sample_q;
   logic       [PIXELS-1:0][TOT_W-1:0] count_q;
@@ -67,7 +96,7 @@ module omr_pixel_region
   assign unused_pixcfg = ^bcast_i.pixcfg;
   assign strobe = bcast_i.bx_strobe;
   assign limit = (bcast_i.tot_limit == '0) ? TOT_OVERFLOW : bcast_i.tot_limit;
-  assign sample = discriminator_i & enable_i;
+  assign sample = sampled & enable_i;
   assign rising = sample & ~sample_q;
 
   // A truncated pixel keeps a high sample, so sample_q alone holds off its next leading edge.
@@ -410,6 +439,10 @@ module omr_pixel_region
   `OMR_ASSERT_KNOWN(a_loss_known, loss_o, clk_i, rst_ni)
   `OMR_ASSERT(a_loss_matches_count, strobe |=> loss_o == (lost_o != '0), clk_i, rst_ni)
   `OMR_ASSERT(a_loss_held, !strobe |=> $stable(loss_o) && lost_o == '0, clk_i, rst_ni)
+  `OMR_ASSERT(a_sample_before_strobe, bcast_i.sample_strobe |-> ##2 strobe, clk_i, rst_ni)
+  `OMR_ASSERT(a_second_stage_apart, !(second_en_q && (strobe || bcast_i.sample_strobe)), clk_i,
+              rst_ni)
+  `OMR_ASSERT(a_sample_held, !second_en_q |=> $stable(sampled_o), clk_i, rst_ni)
 
   // COVER POINTS
   logic [BUFFER_DEPTH-1:0] expire_counting;
