@@ -481,17 +481,18 @@ module omr_trigger_manager
   logic out_corrected;
 
   always_comb begin
-    out_d                     = '0;
-    out_d.bx_clk              = (phase_d < PHASE_W'(PHASES / 2));
-    out_d.timing.bx_strobe    = (phase_d == LAST_PHASE);
-    out_d.timing.bx_stamp     = out_q.timing.bx_stamp;
-    out_d.timing.expire_valid = 1'b1;
-    out_d.timing.expire_stamp = crossing_d.stamp + 1'b1 - applied_d - STAMP_W'(EXPIRY_MARGIN);
-    out_d.timing.trig_valid   = with_tag;
-    out_d.timing.trig_stamp   = with_tag ? frame_q.stamp : '0;
-    out_d.timing.trig_tag     = with_tag ? tag : '0;
-    out_d.timing.flush        = launch_flush;
-    out_d.empty_event         = issue && !with_tag;
+    out_d                      = '0;
+    out_d.bx_clk               = (phase_d < PHASE_W'(PHASES / 2));
+    out_d.timing.bx_strobe     = (phase_d == LAST_PHASE);
+    out_d.timing.bx_stamp      = out_q.timing.bx_stamp;
+    out_d.timing.sample_strobe = (phase_d == SAMPLE_PHASE);
+    out_d.timing.expire_valid  = 1'b1;
+    out_d.timing.expire_stamp  = crossing_d.stamp + 1'b1 - applied_d - STAMP_W'(EXPIRY_MARGIN);
+    out_d.timing.trig_valid    = with_tag;
+    out_d.timing.trig_stamp    = with_tag ? frame_q.stamp : '0;
+    out_d.timing.trig_tag      = with_tag ? tag : '0;
+    out_d.timing.flush         = launch_flush;
+    out_d.empty_event          = issue && !with_tag;
     if (out_d.timing.bx_strobe) begin
       out_d.timing.bx_stamp = crossing_d.stamp + 1'b1;
     end
@@ -557,6 +558,8 @@ module omr_trigger_manager
   `OMR_ASSERT(a_recover_pulse, recover_i |=> !recover_i, clk_i, rst_ni)
   `OMR_ASSERT(a_flush_pulse, out_q.timing.flush |=> !out_q.timing.flush, clk_i, rst_ni)
   `OMR_ASSERT(a_flush_phase, out_q.timing.flush |-> phase_q == FLUSH_PHASE, clk_i, rst_ni)
+  `OMR_ASSERT(a_sample_phase, out_q.timing.sample_strobe == (phase_q == SAMPLE_PHASE), clk_i,
+              rst_ni)
   `OMR_ASSERT(a_flush_launched, recover_i |-> ##[1:PHASES] out_q.timing.flush, clk_i, rst_ni)
   `OMR_ASSERT(a_no_grant_held, grant_hold |-> !with_tag && !out_d.timing.trig_valid, clk_i, rst_ni)
   `OMR_ASSERT(a_hold_until_flush, out_q.timing.flush |-> grant_hold [* BCAST_LATENCY + 1], clk_i,
