@@ -70,7 +70,7 @@ The pixel matrix has ``8*CORE_ROWS`` rows and ``8*CORE_COLS`` columns.
    * - ``discriminator_i``
      - in
      - rows x cols
-     - discriminator output of every pixel, ``[row][col]``
+     - asynchronous discriminator output of every pixel, ``[row][col]``
    * - ``bx_clk_o``
      - out
      - 1
@@ -117,15 +117,30 @@ Clocking and reset
 
 The block has one clock, ``clk_i``. A crossing is eight clock cycles, phases 0
 to 7, counted by a phase counter in the periphery. Per-crossing logic runs on
-``clk_i`` under a one-in-eight enable. There is no clock-domain crossing.
+``clk_i`` under a one-in-eight enable. Apart from ``rst_ni``, the only
+asynchronous input is ``discriminator_i``.
 
 - ``bx_clk_o`` is a register that is high in phases 0 to 3 and low in phases 4
   to 7. Crossing 0 begins with the first rising edge of ``bx_clk_o`` after
   reset.
-- ``discriminator_i`` and ``cmd_nibble_i`` are sampled on the clock edge that
-  ends phase 7 of a crossing. The testbench changes them in phases 0 to 3.
+- ``cmd_nibble_i`` is sampled on the clock edge that ends phase 7 of a
+  crossing. The testbench changes it in phases 0 to 3.
+- ``discriminator_i`` may change at any time. The sample of crossing ``n`` is
+  its level on the clock edge that ends phase 5 of crossing ``n`` (the sampling
+  instant), so a change in phases 0 to 5 of crossing ``n`` is seen in crossing
+  ``n`` and a change in phase 6 or 7 first in crossing ``n+1``. A change inside
+  the setup and hold window of the sampling instant may be seen in either
+  crossing, but every flop of the pixel sees the same value.
 - ``lane_word_o`` changes on the clock edge that starts phase 0 and holds for
   the crossing.
+
+Every pixel enters a two-stage sampler. Stage one is the only flop that
+``discriminator_i`` reaches and loads on the sampling instant. Stage two loads
+stage one on the edge that ends phase 6, and the strobe that ends phase 7 takes
+stage two into the region and the hit-OR. Each stage is enabled in its one
+clock per crossing, so the pin is taken at one known instant and the pixel
+flops behind it toggle at most once per crossing. The crossing-level latencies
+in this document count from the strobe.
 
 ``rst_ni`` is the only reset, and there is one reset domain, so no part of the
 block can be reset alone. It asserts asynchronously in every flop. Its release
@@ -139,8 +154,9 @@ after the rising edge of ``rst_ni`` from 1.
 - The clock between edges 6 and 7 is phase 7 of crossing -1, in which the
   periphery launches the strobe of crossing 0 into the matrix.
 - ``bx_clk_o`` rises on edge 7. Phase ``p`` of crossing ``n`` is the clock after
-  edge ``7 + 8n + p``, and crossing ``n`` is sampled on edge ``15 + 8n``, the
-  edge on which ``bx_clk_o`` rises for crossing ``n+1``.
+  edge ``7 + 8n + p``. The nibble of crossing ``n`` is sampled on edge
+  ``15 + 8n``, the edge on which ``bx_clk_o`` rises for crossing ``n+1``, and the
+  discriminators of crossing ``n`` on edge ``13 + 8n``.
 
 Every unit that sends or takes a transfer, by valid and ready or by a pulse,
 leaves reset on edge 6, and valids and pulses are low in reset. No transfer
@@ -174,9 +190,11 @@ trigger, record, readback or block from before the reset is sent after it.
        3 is the first bit searched. Nibbles present before edge 15 are never
        sampled.
    * - ``discriminator_i``
-     - The first sample is that of crossing 0, on edge 15, and every earlier
+     - The first sample is that of crossing 1, on edge 21, and every earlier
        sample counts as zero. A pulse held high through the release therefore
-       has its leading edge in crossing 0 with stamp 0.
+       has its leading edge in crossing 1 with stamp 1. Crossing 0 has no
+       sample, because its sample strobe would leave the periphery in phase 5
+       of crossing -1, while the periphery is still in reset.
    * - Register write
      - Nothing is decoded before lock, so every register keeps its reset value
        until the first write after lock. With sync frames from crossing 0 and
@@ -470,11 +488,11 @@ region. An event without ``lost``, ``truncated``, ``timeout`` or ``empty`` holds
 every hit of its crossing, and with association on every small hit of the next
 crossing that moved into it.
 
-A region raises its loss bit for crossing ``n`` when a leading edge sampled in
-phase 7 of crossing ``n`` finds no free entry, which are exactly the edges that
-count in the loss counter. Every core ORs its 16 regions, and the column and
-edge stations OR the cores along the hit-OR chain as a fifth group, which the
-hit-OR enables never mask. ``omr_matrix`` drives the OR over the whole matrix
+A region raises its loss bit for crossing ``n`` when a leading edge of crossing
+``n`` finds no free entry at the strobe that ends phase 7, which are exactly the
+edges that count in the loss counter. Every core ORs its 16 regions, and the
+column and edge stations OR the cores along the hit-OR chain as a fifth group,
+which the hit-OR enables never mask. ``omr_matrix`` drives the OR over the whole matrix
 on ``lost_o`` during crossing ``n + LOSS_DELAY``, with ``LOSS_DELAY`` = 3, one
 crossing behind the hit-OR groups of the same crossing.
 
@@ -526,10 +544,9 @@ Leading edge and ToT
 
 A leading edge of an enabled pixel is a sample of one in crossing ``n`` after a
 sample of zero in crossing ``n-1``. Samples before reset ended count as zero.
-A pixel can fire again in the crossing after its pulse ends. The region
-samples the discriminator ANDed with the pixel enable, so disabling a pixel
-ends its pulse and enabling it while its discriminator is high gives a leading
-edge.
+A pixel can fire again in the crossing after its pulse ends. The region ANDs
+the sample with the pixel enable at the strobe, so disabling a pixel ends its
+pulse and enabling it while its sample is one gives a leading edge.
 
 The ToT is counted in crossings from the leading edge. A pulse of ``T`` samples
 gets code ``T`` when ``T`` is below the truncation limit ``tot_limit``, and the
@@ -537,6 +554,12 @@ overflow code 15 otherwise. The code is written when the pulse ends or when the
 count reaches the limit, whichever is first. A limit of 0 acts as 15. A pixel
 whose count reached the limit takes no new leading edge until its
 discriminator has been low for one sample.
+
+A pulse is seen once for every sampling instant that its high time contains,
+and the ToT counts those samples. A pulse that rises and falls between two
+sampling instants leaves no trace, so it gives no leading edge, no ToT, no
+hit-OR and no loss. Likewise a low time between two sampling instants does not
+end a pulse.
 
 Entries
 ~~~~~~~
@@ -1321,9 +1344,11 @@ Calibration, hit-OR and ADC
   the fine-delay code. The front end injects charge into every pixel with the
   injection enable set.
 - ``hit_or_o[g]`` is high during crossing ``n+2`` when a pixel of group ``g`` with
-  hit-OR enabled sampled one in crossing ``n``. Group ``g`` is
-  ``2*(row mod 2) + (col mod 2)``. The hit-OR takes the discriminator of every
-  pixel with hit-OR enabled, whether or not the pixel is enabled.
+  hit-OR enabled sampled one in crossing ``n``. It changes on edge ``23 + 8n``,
+  10 clocks after the sampling instant of crossing ``n``. Group ``g`` is
+  ``2*(row mod 2) + (col mod 2)``. The hit-OR takes the sample of every pixel
+  with hit-OR enabled, whether or not the pixel is enabled, so a pulse between
+  two sampling instants never shows on it.
 - The loss bit of the lost-hit flag rides the same chain as a fifth group and
   leaves the matrix on ``omr_matrix.lost_o``, not on a top-level port. It does
   not change ``hit_or_o``.
@@ -1358,9 +1383,9 @@ The control state of the command decoder, the trigger and tag manager, the
 event builder and the register file is held in triplicated registers that are
 voted and scrubbed every clock. So is every flop that carries a token or its tag
 from the column head to the event builder, and so are the timing fields of the
-broadcast (``bx_strobe``, ``bx_stamp``, ``expire_valid``, ``expire_stamp``,
-``trig_valid``, ``trig_stamp``, ``trig_tag`` and ``flush``) along the matrix
-edge, up every column spine and in every core.
+broadcast (``bx_strobe``, ``bx_stamp``, ``sample_strobe``, ``expire_valid``,
+``expire_stamp``, ``trig_valid``, ``trig_stamp``, ``trig_tag`` and ``flush``)
+along the matrix edge, up every column spine and in every core.
 
 .. list-table:: Triplicated state
    :header-rows: 1
@@ -1501,11 +1526,14 @@ Matrix broadcast
 
 ``bcast_t`` reaches every region and every column head exactly
 ``BCAST_LATENCY`` (8) clocks after the periphery drives it, at every matrix
-size. The periphery therefore launches the strobe of crossing ``n`` in phase 7
-of crossing ``n-1`` with ``bx_stamp`` equal to ``n mod 512``, so that regions
-sample ``discriminator_i`` in phase 7 of crossing ``n`` and stamp its leading
-edges ``n``. ``expire_valid`` and ``trig_valid`` may be set in any clock, at
-most one trigger per crossing.
+size. The periphery therefore launches ``sample_strobe`` in phase 5 and the
+strobe of crossing ``n`` in phase 7 of crossing ``n-1``, with ``bx_stamp`` equal
+to ``n mod 512``. The regions load the first sampler stage in the clock of
+``sample_strobe`` (phase 5 of crossing ``n``) and the second stage in the clock
+after it from a delayed copy of their own, take the second stage on the strobe
+and stamp its leading edges ``n``. ``expire_valid`` and ``trig_valid`` may be
+set in any clock, at most one trigger per crossing. ``sample_strobe`` is
+followed by a clock without either strobe and then by ``bx_strobe``.
 
 In an ``evt_beat_t`` records beat, slot 1 is valid only with slot 0.
 
@@ -1514,4 +1542,6 @@ and ``match_o`` is high for the following clock with the tag in ``match_tag_o``.
 ``tagged_o``, ``readable_o``, ``hit_map_o`` and ``tot_o`` are combinational from
 the entries and ``read_tag_i``, valid from the first clock of ``read_active_i``,
 and ``tagged_o`` is low in the clock after ``read_i``. ``lost_o`` carries the loss
-of a strobe in the clock after it.
+of a strobe in the clock after it. ``sampled_o`` is the second sampler stage of
+the four pixels, which changes only on the edge that ends phase 6 and feeds the
+core's hit-OR.
