@@ -203,9 +203,11 @@ module tb_perf_region;
     n = int'(cycle / PHASES);
     phase = int'(cycle % PHASES);
     bcast.bx_strobe <= 1'b0;
+    bcast.sample_strobe <= 1'b0;
     bcast.expire_valid <= 1'b0;
     if (rst_n) begin
       if (phase == 0) crossing_step(n);
+      if (phase == int'(SAMPLE_PHASE)) bcast.sample_strobe <= 1'b1;
       if (phase == 3) begin
         bcast.expire_valid <= 1'b1;
         bcast.expire_stamp <= STAMP_W'(n - int'(HOLD));

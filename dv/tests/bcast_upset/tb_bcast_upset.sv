@@ -143,6 +143,7 @@ module tb_bcast_upset;
                                         string where);
     compare(
         seen.bx_strobe == sent_bcast.bx_strobe && seen.bx_stamp == sent_bcast.bx_stamp &&
+                seen.sample_strobe == sent_bcast.sample_strobe &&
                 seen.expire_valid == sent_bcast.expire_valid &&
                 seen.expire_stamp == sent_bcast.expire_stamp &&
                 seen.trig_valid == sent_bcast.trig_valid &&
@@ -154,6 +155,7 @@ module tb_bcast_upset;
         {
           seen.bx_strobe,
           seen.bx_stamp,
+          seen.sample_strobe,
           seen.expire_valid,
           seen.expire_stamp,
           seen.trig_valid,
@@ -164,6 +166,7 @@ module tb_bcast_upset;
         {
           sent_bcast.bx_strobe,
           sent_bcast.bx_stamp,
+          sent_bcast.sample_strobe,
           sent_bcast.expire_valid,
           sent_bcast.expire_stamp,
           sent_bcast.trig_valid,

@@ -118,14 +118,31 @@ endfunction
 
 // TRAFFIC
 // Every field is random on every clock. Pixel configuration requests keep a
-// gap, because a core answers one read at a time.
+// gap, because a core answers one read at a time. A sample strobe is followed
+// by a clock without a strobe and then a strobe, as the regions require.
 int unsigned op_wait = 0;
+int unsigned sample_lag = 0;  // clocks since the last sample strobe, while a strobe is due
 
 function automatic bcast_t random_bcast();
   bcast_t next;
   next = '0;
   next.bx_strobe = 1'($urandom);
   next.bx_stamp = STAMP_W'($urandom);
+  case (sample_lag)
+    1: begin
+      next.bx_strobe = 1'b0;
+      sample_lag = 2;
+    end
+    2: begin
+      next.bx_strobe = 1'b1;
+      sample_lag = 0;
+    end
+    default: sample_lag = 0;
+  endcase
+  if (sample_lag == 0 && $urandom_range(0, 3) == 0) begin
+    next.sample_strobe = 1'b1;
+    sample_lag = 1;
+  end
   next.expire_valid = 1'($urandom);
   next.expire_stamp = STAMP_W'($urandom);
   next.trig_valid = 1'($urandom);

@@ -2,6 +2,7 @@
 localparam int unsigned EXPIRY = 24;  // crossings from a hit to its expiry
 localparam int unsigned HISTORY = 64;  // crossings kept by the model
 localparam longint RESPONSE_LIMIT = 64;
+localparam int unsigned SAMPLE_LEAD = PHASES - 1 - SAMPLE_PHASE;  // sampling clock to strobe
 
 // TRANSFER TYPES
 typedef logic [PIXELS_PER_REGION-1:0][TOT_W-1:0] tot_t;
@@ -180,10 +181,15 @@ function automatic bit crossing_fields(inout bcast_t word, input longint next,
     flush_request = 1'b0;
     flushes++;
   end
+  // The regions sample the discriminators two clocks before the strobe of
+  // the same crossing, so crossing 1 is the first with both.
+  arrival = next + LATENCY - ORIGIN;
+  if (arrival >= longint'(PHASES - SAMPLE_LEAD) && (arrival + SAMPLE_LEAD) % PHASES == 0) begin
+    word.sample_strobe = 1'b1;
+  end
   if (next + LATENCY < ORIGIN + PHASES) begin
     return 1'b0;
   end
-  arrival = next + LATENCY - ORIGIN;
   if (arrival % PHASES == 0) begin
     word.bx_strobe = 1'b1;
     word.bx_stamp  = STAMP_W'(arrival / PHASES);

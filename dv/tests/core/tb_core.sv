@@ -239,6 +239,7 @@ module tb_core;
       bcast = bcast_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
     end
     bcast.bx_strobe = 1'b0;
+    bcast.sample_strobe = 1'b0;
     bcast.expire_valid = 1'b0;
     bcast.trig_valid = 1'b0;
     bcast.flush = 1'b0;

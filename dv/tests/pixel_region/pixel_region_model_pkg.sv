@@ -8,6 +8,7 @@ package pixel_region_model_pkg;
   typedef struct {
     bit              strobe;
     int              stamp;
+    bit              sample_strobe;
     bit              expire_valid;
     int              expire_stamp;
     bit              trig_valid;
@@ -36,11 +37,20 @@ package pixel_region_model_pkg;
     int              previous_id;  // entry of the crossing before, -1 for none
   } model_entry_t;
 
+  typedef bit [PIXELS-1:0] pixel_bits_t;
+
   class region_model;
     int           depth;
     model_entry_t entries              [     $];
     int           next_id;
     int           last_id;
+
+    // DISCRIMINATOR SAMPLER
+    // Stage one takes the pin in the clock of the sample strobe, stage two
+    // takes stage one in the clock after, and the strobe reads stage two.
+    pixel_bits_t  stage_one;
+    pixel_bits_t  stage_two;
+    bit           second_due;
 
     // PIXEL STATE
     bit           last_sample          [PIXELS];
@@ -77,6 +87,9 @@ package pixel_region_model_pkg;
       next_id    = 0;
       last_id    = -1;
       loss       = 0;
+      stage_one  = '0;
+      stage_two  = '0;
+      second_due = 0;
       for (int p = 0; p < PIXELS; p++) begin
         last_sample[p] = 0;
         in_pulse[p]    = 0;
@@ -155,7 +168,7 @@ package pixel_region_model_pkg;
       expired_now   = 0;
       have_fresh    = 0;
       limit         = (in.tot_limit == 0) ? OVERFLOW : in.tot_limit;
-      sample        = in.discriminator & in.enable;
+      sample        = stage_two & in.enable;
 
       // TRIGGER MATCH AND EXPIRY
       // A trigger in the clock of a flush is ignored.
@@ -308,6 +321,11 @@ package pixel_region_model_pkg;
         if (gone[i]) entries.delete(i);
       end
       if (have_fresh) entries.push_back(fresh);
+
+      // SAMPLER STAGES
+      if (second_due) stage_two = stage_one;
+      if (in.sample_strobe) stage_one = in.discriminator;
+      second_due = in.sample_strobe;
     endfunction
 
   endclass

@@ -20,6 +20,7 @@ module tb_pixel_region;
   bcast_t                                    bcast;
   logic   [PIXELS_PER_REGION-1:0]            discriminator;
   logic   [PIXELS_PER_REGION-1:0]            enable;
+  logic   [PIXELS_PER_REGION-1:0]            sampled;
   logic   [            TAG_W-1:0]            read_tag;
   logic                                      read_active;
   logic                                      read;
@@ -40,6 +41,7 @@ module tb_pixel_region;
       .bcast_i        (bcast),
       .discriminator_i(discriminator),
       .enable_i       (enable),
+      .sampled_o      (sampled),
       .read_tag_i     (read_tag),
       .read_active_i  (read_active),
       .tagged_o       (entry_tagged),
@@ -66,6 +68,7 @@ module tb_pixel_region;
     bcast_t                                  bcast;
     logic [PIXELS_PER_REGION-1:0]            discriminator;
     logic [PIXELS_PER_REGION-1:0]            enable;
+    logic [PIXELS_PER_REGION-1:0]            sampled;
     logic [TAG_W-1:0]                        read_tag;
     logic                                    read_active;
     logic                                    read;
@@ -104,12 +107,24 @@ module tb_pixel_region;
   bit           [3:0] enable_setting = 4'hF;
 
   // PIXEL PULSE PLAN
+  // A pulse covers the sampling instants of crossings start to start+length-1
+  // and its edges fall in random phases around them. A glitch covers none.
   typedef struct {
     longint start;
     int     length;
+    longint rise;    // first clock at one
+    longint fall;    // first clock at zero again
   } pulse_t;
 
   pulse_t pulses[PIXELS_PER_REGION][$];
+  pulse_t glitches[PIXELS_PER_REGION][$];
+  bit glitch_level[PIXELS_PER_REGION];
+  int glitch_permille = 0;
+
+  // EDGES DRIVEN, BY PHASE
+  longint rises_in_phase[PHASES];
+  longint falls_in_phase[PHASES];
+  longint glitches_driven = 0;
 
   // SAMPLE HISTORY FOR THE RECORD CHECK
   bit samples_seen[PIXELS_PER_REGION][HISTORY];
@@ -117,6 +132,8 @@ module tb_pixel_region;
   bit tw_enable_seen[HISTORY];
   int threshold_seen[HISTORY];
   bit edge_seen[HISTORY];
+  bit [PIXELS_PER_REGION-1:0] level_seen = '0;
+  bit [PIXELS_PER_REGION-1:0] discriminator_before = '0;
   bit hit_reported[longint];
 
   // TRIGGERS, TAGS AND EXPIRY
@@ -218,19 +235,57 @@ module tb_pixel_region;
       return planned_end(pixel) < start;
     endfunction
 
-    function void add_pulse(int pixel, longint start, int length);
+    // Crossing n is sampled in its clock of phase SAMPLE_PHASE, so an edge may
+    // lead the sampling clock by up to seven clocks.
+    function longint sample_clock(longint crossing);
+      return clock_at(crossing, int'(SAMPLE_PHASE));
+    endfunction
+
+    function void add_edges(int pixel, longint rise, longint fall);
+      longint start = crossing_of(rise - 1 - int'(SAMPLE_PHASE)) + 1;
+      longint stop = crossing_of(fall - 1 - int'(SAMPLE_PHASE)) + 1;
+      pulse_t pulse;
+      if (rise <= cycle + 1 || fall <= rise) begin
+        $fatal(1, "pulse on pixel %0d from clock %0d to %0d cannot be driven", pixel, rise, fall);
+      end
+      if (stop == start) begin
+        pulse = '{start: start, length: 0, rise: rise, fall: fall};
+        glitches[pixel].push_back(pulse);
+        return;
+      end
       if (!pixel_free(pixel, start)) begin
         $fatal(1, "pulse plan overlap on pixel %0d at crossing %0d", pixel, start);
       end
-      pulses[pixel].push_back('{start: start, length: length});
+      pulse = '{start: start, length: int'(stop - start), rise: rise, fall: fall};
+      pulses[pixel].push_back(pulse);
     endfunction
 
-    function bit planned_sample(int pixel, longint crossing);
-      while (pulses[pixel].size() > 0 &&
-             pulses[pixel][0].start + pulses[pixel][0].length <= crossing) begin
+    function void add_pulse(int pixel, longint start, int length);
+      longint rise = sample_clock(start) - $urandom_range(PHASES - 1);
+      longint fall = sample_clock(start + length) - $urandom_range(PHASES - 1);
+      add_edges(pixel, rise, fall);
+    endfunction
+
+    function bit planned_level(int pixel, longint clock);
+      bit level = 1'b0;
+      while (pulses[pixel].size() > 0 && pulses[pixel][0].fall <= clock) begin
         void'(pulses[pixel].pop_front());
       end
-      return pulses[pixel].size() > 0 && pulses[pixel][0].start <= crossing;
+      while (glitches[pixel].size() > 0 && glitches[pixel][0].fall <= clock) begin
+        void'(glitches[pixel].pop_front());
+      end
+      if (pulses[pixel].size() > 0 && pulses[pixel][0].rise <= clock) level = 1'b1;
+      if (glitches[pixel].size() > 0 && glitches[pixel][0].rise <= clock) level = 1'b1;
+      // random glitches between two sampling clocks, never over one
+      if (phase_of(clock) == int'(SAMPLE_PHASE)) begin
+        glitch_level[pixel] = 1'b0;
+      end else if (glitch_level[pixel]) begin
+        glitch_level[pixel] = $urandom_range(1) != 0;
+      end else if (glitch_permille > 0 && $urandom_range(999) < glitch_permille) begin
+        glitch_level[pixel] = 1'b1;
+        glitches_driven++;
+      end
+      return level | glitch_level[pixel];
     endfunction
 
     function int take_tag();
@@ -317,6 +372,7 @@ module tb_pixel_region;
         expect_equal({seen.entry_tagged, seen.entry_readable}, 0,
                      "tagged_o and readable_o without a token");
       end
+      expect_equal(seen.sampled, model.stage_two, "sampled_o");
       expect_equal(seen.lost, model.lost_next, "lost_o");
       if (seen.lost != 0) lost_clocks++;
       expect_equal(seen.loss, model.loss, "loss_o");
@@ -342,6 +398,7 @@ module tb_pixel_region;
       region_step_t step;
       step.strobe        = seen.bcast.bx_strobe;
       step.stamp         = int'(seen.bcast.bx_stamp);
+      step.sample_strobe = seen.bcast.sample_strobe;
       step.expire_valid  = seen.bcast.expire_valid;
       step.expire_stamp  = int'(seen.bcast.expire_stamp);
       step.trig_valid    = seen.bcast.trig_valid;
@@ -359,10 +416,17 @@ module tb_pixel_region;
       model.step(step);
       if (model.error != "") fail(model.error);
       if (model.expired_now && sweep_watch) sweep_phases[phase_of(cycle)] = 1'b1;
+      // The record check takes the level of the sampling clock and the enable of the strobe.
+      if (phase_of(cycle) == int'(SAMPLE_PHASE)) level_seen = seen.discriminator;
+      for (int p = 0; p < PIXELS_PER_REGION; p++) begin
+        if (seen.discriminator[p] && !discriminator_before[p]) rises_in_phase[phase_of(cycle)]++;
+        if (!seen.discriminator[p] && discriminator_before[p]) falls_in_phase[phase_of(cycle)]++;
+      end
+      discriminator_before = seen.discriminator;
       if (seen.bcast.bx_strobe) begin
         longint crossing = crossing_of(cycle);
         for (int p = 0; p < PIXELS_PER_REGION; p++) begin
-          samples_seen[p][crossing%HISTORY] = seen.discriminator[p] && seen.enable[p];
+          samples_seen[p][crossing%HISTORY] = level_seen[p] && seen.enable[p];
         end
         limit_seen[crossing%HISTORY] = (seen.bcast.tot_limit == 0) ? TOT_OVERFLOW : int'(seen.bcast.tot_limit);
         tw_enable_seen[crossing%HISTORY] = seen.bcast.tw_enable;
@@ -439,6 +503,7 @@ module tb_pixel_region;
       next = '0;
       next.bx_strobe = (phase == PHASES - 1);
       next.bx_stamp = STAMP_W'(crossing);
+      next.sample_strobe = (phase == int'(SAMPLE_PHASE));
       next.tot_limit = TOT_W'(tot_limit_setting);
       next.tw_enable = tw_enable_setting;
       next.tw_threshold = TOT_W'(tw_threshold_setting);
@@ -461,10 +526,10 @@ module tb_pixel_region;
       if (phase == 0) begin
         if (random_hits) random_cluster(crossing + 2);
         if (random_triggers) random_trigger(crossing);
-        for (int p = 0; p < PIXELS_PER_REGION; p++) begin
-          discriminator_next[p] = planned_sample(p, crossing);
-        end
         enable_next = enable_setting;
+      end
+      for (int p = 0; p < PIXELS_PER_REGION; p++) begin
+        discriminator_next[p] = planned_level(p, cycle);
       end
 
       if (phase == 0 && flush_permille > 0 && $urandom_range(999) < flush_permille) begin
@@ -556,7 +621,7 @@ module tb_pixel_region;
 
     function bit plans_done();
       for (int p = 0; p < PIXELS_PER_REGION; p++) begin
-        if (planned_end(p) >= now_crossing()) return 1'b0;
+        if (planned_end(p) >= now_crossing() || glitches[p].size() != 0) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -606,6 +671,55 @@ module tb_pixel_region;
         end
       end
     endfunction
+
+    // DIRECTED: EDGES IN EVERY PHASE AROUND THE SAMPLING INSTANT
+    // A change in phases 0 to SAMPLE_PHASE of crossing n is seen in crossing n,
+    // a later one first in crossing n+1. Pixel 1 gets a glitch that covers no
+    // sampling instant and must leave no hit.
+    task directed_sampling_phases();
+      localparam int SPACING = 7;
+      longint base;
+      longint c;
+      settle();
+      latency = 16;
+      expire_phase = 0;
+      tot_limit_setting = 0;
+      tw_enable_setting = 1'b0;
+      base = now_crossing() + 10;
+      c = base;
+      for (int rise = 0; rise < PHASES; rise++) begin
+        for (int fall = 0; fall < PHASES; fall++) begin
+          longint first = (rise <= int'(SAMPLE_PHASE)) ? c : c + 1;
+          longint stop = (fall <= int'(SAMPLE_PHASE)) ? c + 3 : c + 4;
+          wait_crossing(c - 3);
+          add_edges(0, clock_at(c, rise), clock_at(c + 3, fall));
+          add_edges(1, clock_at(c, int'(SAMPLE_PHASE) + 1), clock_at(
+                    c + 1, (rise + fall) % (int'(SAMPLE_PHASE) + 1)));
+          if ((rise + fall) % (int'(SAMPLE_PHASE) + 1) == 0) begin
+            add_edges(2, clock_at(c + 1, int'(SAMPLE_PHASE) + 1), clock_at(c + 2, 0));
+          end
+          request_trigger(clock_at(c + latency + 6, 1), c);
+          request_trigger(clock_at(c + latency + 7, 1), c + 1);
+          request_trigger(clock_at(c + latency + 8, 1), c + 2);
+          c += SPACING;
+        end
+      end
+      settle();
+      c = base;
+      for (int rise = 0; rise < PHASES; rise++) begin
+        for (int fall = 0; fall < PHASES; fall++) begin
+          longint first = (rise <= int'(SAMPLE_PHASE)) ? c : c + 1;
+          longint stop = (fall <= int'(SAMPLE_PHASE)) ? c + 3 : c + 4;
+          int codes[4] = '{int'(stop - first), 0, 0, 0};
+          string what = $sformatf("rise in phase %0d, fall in phase %0d", rise, fall);
+          for (longint k = c; k <= c + 2; k++) begin
+            expect_record(k, (k == first) ? 4'b0001 : 4'b0000, codes, what);
+          end
+          c += SPACING;
+        end
+      end
+      tw_enable_setting = 1'b1;
+    endtask
 
     // DIRECTED: LEADING EDGE, TOT END, MATCH, EXPIRY AND READ ON ONE CLOCK
     task directed_meeting();
@@ -1097,6 +1211,7 @@ module tb_pixel_region;
       stale_limit = (early_triggers && $urandom_range(1)) ? $urandom_range(60, 4) :
           STALE_WAIT * PHASES;
       read_delay_max = $urandom_range(6);
+      glitch_permille = $urandom_range(1) ? $urandom_range(40, 5) : 0;
       $display("random phase %0d: latency %0d, ToT limit %0d, walk %0d threshold %0d", index,
                latency, tot_limit_setting, tw_enable_setting, tw_threshold_setting);
       $display("  hits %0d, triggers %0d, early %0d, stray expiry %0d, stale limit %0d, flush %0d",
@@ -1112,6 +1227,7 @@ module tb_pixel_region;
         end
       end
       random_hits = 1'b0;
+      glitch_permille = 0;
       wait_crossing(now_crossing() + 50);
       settle();
       enable_setting = 4'hF;
@@ -1128,6 +1244,7 @@ module tb_pixel_region;
     seen.bcast = bcast;
     seen.discriminator = discriminator;
     seen.enable = enable;
+    seen.sampled = sampled;
     seen.read_tag = read_tag;
     seen.read_active = read_active;
     seen.read = read;
@@ -1180,6 +1297,8 @@ module tb_pixel_region;
     bcast = bcast_next;
     rst_n = 1'b1;
 
+    $display("directed: sampling phases at crossing %0d", env.now_crossing());
+    env.directed_sampling_phases();
     $display("directed: meeting at crossing %0d", env.now_crossing());
     env.directed_meeting();
     $display("directed: end at expiry at crossing %0d", env.now_crossing());
@@ -1216,7 +1335,15 @@ module tb_pixel_region;
     $display("flush: %0d flushes, %0d entries released, %0d kept, %0d met a reader", model.flushes,
              model.flushed_entries, model.kept_by_flush, flush_readers);
     $display("loss bit: %0d crossings, %0d clocks", loss_crossings, loss_clocks);
+    $display("discriminator: rises by phase %p, falls by phase %p, %0d random glitches",
+             rises_in_phase, falls_in_phase, glitches_driven);
     if (errors != 0) $fatal(1, "%0d failures", errors);
+    for (int phase = 0; phase < PHASES; phase++) begin
+      if (rises_in_phase[phase] == 0 || falls_in_phase[phase] == 0) begin
+        $fatal(1, "FAIL: no discriminator edge driven in phase %0d", phase);
+      end
+    end
+    if (glitches_driven == 0) $fatal(1, "FAIL: no glitch driven between two samples");
     if (checks == 0 || records_checked == 0 || directed_checks == 0 || model.moved_hits == 0 ||
         model.lost_total == 0 || loss_crossings == 0 || loss_clocks != PHASES * loss_crossings ||
         stale_records == 0 || model.flushed_entries == 0 ||

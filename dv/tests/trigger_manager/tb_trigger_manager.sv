@@ -28,6 +28,7 @@ module tb_trigger_manager;
 
   localparam longint WATCHDOG_CLOCKS = 4_000_000;
   localparam int UPSET_TARGETS = 13;
+  localparam int LAUNCH_SAMPLE_PHASE = 5;  // the regions sample in phase 5, one crossing later
 
   typedef enum int {
     FRAME_IDLE,
@@ -171,6 +172,8 @@ module tb_trigger_manager;
               "phase %0d, expected %0d", phase, model.phase));
     `TM_CHECK(bx_clk == (model.phase < PHASES / 2), "bx_clk");
     `TM_CHECK(bx_strobe == strobe && bcast.bx_strobe == strobe, "bx_strobe");
+    `TM_CHECK(bcast.sample_strobe == (model.phase == LAUNCH_SAMPLE_PHASE), $sformatf(
+              "sample_strobe %0b in phase %0d", bcast.sample_strobe, model.phase));
     if (strobe) begin
       `TM_CHECK(bcast.bx_stamp == STAMP_W'(wrap_stamp(model.crossing + 1)), $sformatf(
                 "bx_stamp %0d in crossing %0d", bcast.bx_stamp, model.crossing));

@@ -108,6 +108,26 @@ module tb_wrappers;
       .read_data_o (ram_read_data)
   );
 
+  // PIXEL SAMPLER
+  logic       sampler_first_en;
+  logic       sampler_second_en;
+  logic [2:0] sampler_d;
+  logic [2:0] sampler_q;
+  logic [2:0] sampler_first_model;
+  logic [2:0] sampler_second_model;
+  int         sampler_loads = 0;
+
+  omr_pixel_sampler #(
+      .WIDTH(3)
+  ) u_sampler (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .first_en_i (sampler_first_en),
+      .second_en_i(sampler_second_en),
+      .d_i        (sampler_d),
+      .q_o        (sampler_q)
+  );
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -134,6 +154,11 @@ module tb_wrappers;
     ram_read_addr   = '0;
     ram_write_data  = '0;
     ram_expect_valid = 1'b0;
+    sampler_first_en = 1'b0;
+    sampler_second_en = 1'b0;
+    sampler_d = '0;
+    sampler_first_model = '0;
+    sampler_second_model = '0;
     for (int address = 0; address < RAM_DEPTH; address++) begin
       ram_known[address] = 1'b0;
     end
@@ -142,6 +167,7 @@ module tb_wrappers;
     tmr_model = 12'hA5C;
     @(negedge clk);
     check(tmr_q == tmr_model, "tmr reset value");
+    check(sampler_q == '0, "sampler reset value");
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       // drive on the falling edge
@@ -163,6 +189,10 @@ module tb_wrappers;
       ram_write_data = {2'($urandom), 32'($urandom), 32'($urandom)};
       ram_read = ($urandom_range(0, 1) != 0);
       ram_read_addr = 8'($urandom);
+      // the second stage follows the first by one clock, and now and then skips it
+      sampler_second_en = sampler_first_en && ($urandom_range(0, 3) != 0);
+      sampler_first_en = !sampler_first_en && ($urandom_range(0, 3) == 0);
+      sampler_d = 3'($urandom);
 
       // one upset in one copy, chosen at random, now and then
       if (!tmr_en && $urandom_range(0, 15) == 0) begin
@@ -226,12 +256,23 @@ module tb_wrappers;
           ram_expect_known = 1'b0;  // read during a write of one address is undefined
         end
       end
+      // sampler model, each stage only in its own clock
+      if (sampler_second_en) begin
+        sampler_second_model = sampler_first_model;
+        sampler_loads++;
+      end
+      if (sampler_first_en) sampler_first_model = sampler_d;
       @(posedge clk);
       #0.1;
       check(tmr_q == tmr_model, "tmr value");
+      check(sampler_q == sampler_second_model, $sformatf(
+            "sampler %b, expected %b", sampler_q, sampler_second_model));
+      // the input changes in the clock after the edge too, and must not show
+      sampler_d = 3'($urandom);
     end
 
     check(upsets > 100, "enough upsets injected");
+    check(sampler_loads > 1000, "enough sampler loads");
     $display("wrappers: %0d checks, %0d errors, %0d upsets", checks, errors, upsets);
     if (errors == 0 && checks > 1000) begin
       $display("TEST PASSED");
