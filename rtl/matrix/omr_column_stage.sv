@@ -29,7 +29,9 @@ module omr_column_stage
 
   // INPUT SELECT
   // A token from above never enters the skid buffer. The readout takes it and
-  // sends its own token after its records.
+  // sends its own token after its records. The readout takes a token only
+  // while hold_i is low, so for a token word up_ready_o follows the hold flops,
+  // the valid flops above and up_word_i.token, and no region path reaches it.
   logic      up_token;
   logic      skid_valid;
   logic      skid_ready;
@@ -84,6 +86,7 @@ module omr_column_stage
 
   `OMR_ASSERT(a_own_needs_hold, !own_valid_i || hold_i, clk_i, rst_ni)
   `OMR_ASSERT(a_take_needs_token, !token_take_i || token_valid_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_take_needs_free, !token_take_i || !hold_i, clk_i, rst_ni)
   `OMR_ASSERT(a_up_stable, up_valid_i && !up_ready_o && !flush_i |=> up_valid_i && $stable
                            (up_word_i), clk_i, rst_ni)
   `OMR_ASSERT(a_flush_empties, flush_i |=> !down_valid_o, clk_i, rst_ni)

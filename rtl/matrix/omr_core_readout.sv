@@ -119,9 +119,11 @@ module omr_core_readout
   assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;
 
   // TOKEN HAND-OVER
-  // A core may pass one token and take the next on the same clock. A flush
-  // drops the token and any read under way.
-  assign token_take_o = token_valid_i && (!state_q.hold || finish);
+  // A token is taken only while none is held, so the take and the column's
+  // up_ready_o come from the hold flops and the incoming word, never from a
+  // region's tagged_i. A token offered behind a held one is taken in the clock
+  // after the held token leaves. A flush drops the token and any read under way.
+  assign token_take_o = token_valid_i && !state_q.hold;
 
   always_comb begin
     state_d = state_q;
@@ -140,7 +142,7 @@ module omr_core_readout
 
   always_comb begin
     wait_d = wait_q;
-    if (!state_q.hold || emit_record || token_take_o || flush_i) begin
+    if (!state_q.hold || emit_record || flush_i) begin
       wait_d = '0;
     end else if (any_pending && !target_readable && strobe_i && !stale_due) begin
       wait_d = wait_q + 1'b1;
