@@ -25,8 +25,13 @@ head: smtbmc yices
 drain2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 drain3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 drain4: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=4 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
-# With no back-pressure and busy token holders a record leaves within 9 clocks.
-fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 -G BOUND=9 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
+# With no back-pressure and busy token holders a record leaves within 10 clocks.
+# The worst case is a record of the upper core that enters behind a token
+# while the lower core has just taken the one before it. The lower core sends
+# three records and its token, takes the waiting token a clock later, sends
+# three records and its token again, and the record leaves 10 clocks after it
+# entered. A core that could take a token as it passed its own saved one clock.
+fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 -G BOUND=10 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 # A flush may come on any clock, with everything in flight.
 flush2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FLUSH=1 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 flush3: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=3 -G FLUSH=1 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv

@@ -123,8 +123,7 @@ module omr_column_drain_harness
 
     assign finish[stage] = own_valid[stage] && own_token[stage] && own_ready[stage];
     assign record_sent[stage] = own_valid[stage] && !own_token[stage] && own_ready[stage];
-    assign token_take[stage] = token_valid[stage] && (FAIR || take_i[stage])
-        && (!hold_q[stage] || finish[stage]);
+    assign token_take[stage] = token_valid[stage] && (FAIR || take_i[stage]) && !hold_q[stage];
 
     omr_column_stage u_stage (
         .clk_i        (clk_i),

@@ -41,7 +41,7 @@ module tb_formal_sva_column_drain;
       omr_column_drain_harness #(
           .STAGES(STAGES),
           .FAIR  (SETUP_FAIR[setup]),
-          .BOUND (9),
+          .BOUND (10),
           .FLUSH (SETUP_FLUSH[setup])
       ) u_harness (
           .clk_i        (clk),
