@@ -57,6 +57,50 @@ function automatic void check_token_order(int unsigned row, int unsigned taken[$
   end
 endfunction
 
+// HAND-OVER MODEL
+// A core takes an offered token only while it holds none. A token offered
+// while the core holds another is taken in the clock after the held token
+// leaves, and that take counts as a hand-over.
+typedef struct {
+  bit          holds;
+  bit          waiting;
+  longint      left_at;
+  int unsigned handovers;
+} handover_t;
+
+function automatic handover_t handover_step(handover_t state, int unsigned row, bit offered,
+                                            bit take, bit leaves, bit flush);
+  if (offered || take) begin
+    check(
+        take == (offered && !state.holds), $sformatf(
+        "core %0d take %b with a token offered %b and one held %b", row, take, offered, state.holds
+        ));
+  end
+  if (take && state.waiting) begin
+    check(clock_count == state.left_at + 1, $sformatf(
+          "core %0d took a waiting token %0d clocks after the held one left",
+          row,
+          clock_count - state.left_at
+          ));
+    state.handovers++;
+  end
+  if (offered && state.holds) begin
+    state.waiting = 1'b1;
+  end
+  if (take) begin
+    state.holds   = 1'b1;
+    state.waiting = 1'b0;
+  end else if (leaves) begin
+    state.holds   = 1'b0;
+    state.left_at = clock_count;
+  end
+  if (flush) begin
+    state.holds   = 1'b0;
+    state.waiting = 1'b0;
+  end
+  return state;
+endfunction
+
 // A run that exercised nothing fails, whatever its error count.
 task automatic finish_test(string summary, bit exercised);
   $display("%s", summary);

@@ -552,6 +552,36 @@ module tb_column;
     end
   end
 
+  // HAND-OVER
+  handover_t handover[CORE_ROWS];
+
+  always @(posedge clk) begin
+    if (!rst_n || !core_rst_n) begin
+      foreach (handover[row]) begin
+        handover[row].holds   = 1'b0;
+        handover[row].waiting = 1'b0;
+      end
+    end else begin
+      for (int row = 0; row < CORE_ROWS; row++) begin
+        handover[row] = handover_step(
+          handover[row],
+          row,
+          token_valid[row],
+          token_take[row],
+          own_valid[row] && own_ready[row] && own_word[row].token,
+          core_flush
+        );
+      end
+    end
+  end
+
+  function automatic int unsigned handovers_total();
+    int unsigned total;
+    total = 0;
+    foreach (handover[row]) total += handover[row].handovers;
+    return total;
+  endfunction
+
   // UPSET INJECTION
   // One copy of a core's token state or of the head pointers is flipped in
   // mid-traffic. The voter must hide it and report one correction.
@@ -594,6 +624,59 @@ module tb_column;
     @(negedge clk);
     u_head.u_state.u_copy_a.value_q[bit_index] = !u_head.u_state.u_copy_a.value_q[bit_index];
     upsets++;
+  endtask
+
+  // BACK-TO-BACK TOKENS
+  // The first token waits at the core on a late record, so the second one
+  // arrives while the first is held. A flush may come while it waits.
+  int unsigned directed_handovers = 0;
+
+  task automatic tokens_back_to_back(int unsigned row, bit records_behind, bit flush_between);
+    int unsigned first;
+    int unsigned second;
+    int unsigned none             [$];
+    ready_e      none_kinds       [$];
+    int unsigned handovers_before;
+    int unsigned total_before;
+    int unsigned waited;
+
+    handovers_before = handover[row].handovers;
+    total_before = handovers_total();
+    wait_tag_and_crossing(first);
+    broadcast_directed(first, row, '{5}, '{READY_LATE});
+    repeat (PHASES - 2) @(negedge clk);
+    wait_tag_and_crossing(second);
+    if (records_behind) begin
+      broadcast_directed(second, row, '{1, 8}, '{READY_EARLY, READY_EARLY});
+    end else begin
+      broadcast_directed(second, row, none, none_kinds);
+    end
+
+    waited = 0;
+    while (!handover[row].waiting && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(handover[row].waiting && hold[row] && read_tag[row] == TAG_W'(first), $sformatf(
+          "token %0d did not wait at core %0d behind token %0d", second, row, first));
+
+    if (flush_between) begin
+      flush_column();
+      expect_quiet(300);
+      check(handover[row].handovers == handovers_before, $sformatf(
+            "core %0d took a token after the flush that dropped both", row));
+    end else begin
+      drain(4000);
+      check(
+          handover[row].handovers == handovers_before + 1 && handovers_total() == total_before + 1,
+          $sformatf(
+          "core %0d made %0d hand-overs and the column %0d, expected one at the core",
+          row,
+          handover[row].handovers - handovers_before,
+          handovers_total() - total_before
+          ));
+      directed_handovers++;
+    end
   endtask
 
   // STIMULUS
@@ -759,6 +842,16 @@ module tb_column;
     drain(40000);
     check(stale_seen_out == stale_before + 2, "stale records missing in the directed case");
 
+    // Back-to-back tokens at a holding core
+    tokens_back_to_back(2, 1'b0, 1'b0);
+    tokens_back_to_back(2, 1'b1, 1'b0);
+    tokens_back_to_back(0, 1'b1, 1'b0);
+    tokens_back_to_back(3, 1'b1, 1'b1);
+    tokens_back_to_back(3, 1'b0, 1'b0);
+    tokens_back_to_back(CORE_ROWS - 1, 1'b1, 1'b1);
+    tokens_back_to_back(CORE_ROWS - 1, 1'b1, 1'b0);
+    check_service();
+
     // Random traffic with back-pressure and upsets.
     ready_percent = 70;
     fork
@@ -874,14 +967,17 @@ module tb_column;
              flushes, flushed_entries, flushed_words, flush_met_queue, flush_met_hold);
     $display("  %0d stage words and %0d stalled outputs", flush_met_words, flush_met_stall);
     finish_test($sformatf(
-                "column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets",
+                "column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets, %0d hand-overs (%0d directed)",
                 words_seen,
                 tokens_seen,
                 stale_seen_out,
                 stale_timed,
-                upsets
+                upsets,
+                handovers_total(),
+                directed_handovers
                 ),
                 stale_timed != 0 && tokens_seen != 0 && flushes > 10 && flush_cleared == flushes &&
+                    directed_handovers == 5 &&
                     flushed_entries != 0 && flushed_words != 0 && flush_met_queue != 0 &&
                     flush_met_hold != 0 && flush_met_words != 0 && flush_met_stall != 0);
   end

@@ -341,15 +341,31 @@ module tb_column_cores;
     end
   end
 
-  // SERVICE ORDER AND TOKEN DELAY
+  // SERVICE ORDER, HAND-OVER AND TOKEN DELAY
   // A token taken on the edge of a flush is dropped by it.
-  longint head_push_at[MAX_TAGS];
+  longint    head_push_at[ MAX_TAGS];
+  handover_t handover    [CORE_ROWS];
 
   for (genvar row = 0; row < CORE_ROWS; row++) begin : g_probe
     always @(posedge clk) begin
       if (rst_n && u_column.g_core[row].u_core.u_readout.token_take_o && clock_count != flush_edge
           ) begin
         absorbed[row].push_back(u_column.g_core[row].u_core.u_readout.token_tag_i);
+      end
+      if (!u_column.g_core[row].u_core.u_readout.rst_ni) begin
+        handover[row].holds   = 1'b0;
+        handover[row].waiting = 1'b0;
+      end else begin
+        handover[row] = handover_step(
+          handover[row],
+          row,
+          u_column.g_core[row].u_core.u_readout.token_valid_i,
+          u_column.g_core[row].u_core.u_readout.token_take_o,
+          u_column.g_core[row].u_core.u_readout.own_valid_o &&
+                u_column.g_core[row].u_core.u_readout.own_ready_i &&
+                u_column.g_core[row].u_core.u_readout.own_word_o.token,
+          u_column.g_core[row].u_core.u_readout.flush_i
+        );
       end
     end
   end
@@ -440,6 +456,7 @@ module tb_column_cores;
     int unsigned lost_before;
     int unsigned words_before;
     pixel_cfg_t  data;
+    int unsigned handovers = 0;
 
     clear_model();
     for (int row = 0; row < CORE_ROWS; row++) begin
@@ -635,6 +652,8 @@ module tb_column_cores;
     $display("flush: %0d flushes, %0d words dropped, %0d kept records, met %0d holds,", flushes,
              flushed_words, kept_records, flush_met_hold);
     $display("  %0d pending words and %0d stalled outputs", flush_met_words, flush_met_stall);
+    foreach (handover[row]) handovers += handover[row].handovers;
+    $display("hand-overs: %0d tokens taken the clock after a held one left", handovers);
     finish_test($sformatf(
                 "column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",
                 words_seen,
@@ -646,7 +665,7 @@ module tb_column_cores;
                 tokens_seen != 0 && words_seen != tokens_seen && reads_checked != 0 &&
                     hit_or_checked != 0 && loss_high != 0 && flushes > 5 && flush_cleared == flushes &&
                     flushed_words != 0 && kept_records != 0 && flush_met_hold != 0 &&
-                    flush_met_stall != 0);
+                    flush_met_stall != 0 && handovers != 0);
   end
 
 endmodule
