@@ -626,12 +626,19 @@ region. The event builder closes events strictly in trigger order.
 We count the readout of a tagged crossing in clocks from its issue slot ``S``
 (phase 2, see Issue slots and run entries). The column heads see the trigger in
 clock ``S + 9`` and offer its token from clock ``S + 25``, and not before the
-clock after the token ahead of it left. A core takes a token in the clock it is
-offered, if it holds no token or passes its own in that clock. From the next
-clock it emits its records and then its token, one word per clock, and every
-word moves down one core per clock. A core with ``n`` records for a tag
-therefore offers the token to the core below no earlier than ``2 + n`` clocks
-after it took it.
+clock after the token ahead of it left. A core takes a token only in a clock in
+which it holds none, and then in the clock it is offered, so the ready it shows
+upstream for a token depends on its own state and the incoming word alone.
+From the next clock it emits its records and then its token, one word per
+clock, and every word moves down one core per clock. A core with ``n`` records
+for a tag therefore offers the token to the core below no earlier than
+``2 + n`` clocks after it took it.
+
+A token offered to a core that still holds the token ahead of it waits in the
+stage above. If it is first offered in clock ``o`` and the core passes the held
+token to its column stage in clock ``f``, it waits ``f + 1 - o`` clocks and is
+taken in clock ``f + 1``, never in ``f`` itself. A core therefore passes at most
+one token every two clocks.
 
 This bounds every word of a tag in a column. A word from core row ``r`` that
 has ``j`` words of the same tag ahead of it in its column enters the
@@ -639,7 +646,8 @@ end-of-column FIFO no earlier than on the edge that ends clock
 ``S + 26 + CORE_ROWS + r + j``. The token counts as a word from core row
 ``CORE_ROWS - 1``, so the token of a column with ``N`` records of the event
 enters no earlier than on the edge that ends clock ``S + 25 + 2*CORE_ROWS + N``.
-Both bounds are reached when no other tag is in the column.
+A token waits at a core only behind the token of another tag, so both bounds
+are reached when no other tag is in the column.
 
 Column interface
 ~~~~~~~~~~~~~~~~

@@ -523,7 +523,7 @@ Each harness checks the design against a small model of what it must carry.
      - k-induction, depth 2
    * - ``fair2``
      - two column stages
-     - with no back-pressure a record leaves within 9 clocks
+     - with no back-pressure a record leaves within 10 clocks
      - k-induction, depth 16
    * - ``head3``, ``head4``, ``head8``, ``flushhead4``
      - column head with 3, 4 and 8 tags
