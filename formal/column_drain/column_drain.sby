@@ -30,7 +30,7 @@ drain4: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=4 --top omr_column_drai
 # while the lower core has just taken the one before it. The lower core sends
 # three records and its token, takes the waiting token a clock later, sends
 # three records and its token again, and the record leaves 10 clocks after it
-# entered. A core that could take a token as it passed its own saved one clock.
+# entered.
 fair2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FAIR=1 -G BOUND=10 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
 # A flush may come on any clock, with everything in flight.
 flush2: read_slang -D SYNTHESIS -D FORMAL -I . -G STAGES=2 -G FLUSH=1 --top omr_column_drain_harness omr_pkg.sv omr_tmr_copy.sv omr_tmr_reg.sv omr_tmr_skid.sv omr_column_stage.sv omr_column_drain_harness.sv
