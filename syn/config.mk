@@ -20,8 +20,12 @@ export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 # OMR_RESET_SYNC marks a unit with a reset synchronizer of its own, whose
 # reset port is asynchronous. The other units take their reset from the
 # synchronizer of their parent, so the SDC times that port like a data input.
+# OMR_SKEW_ALLOWANCE (ps) is the part of a neighbour's clock arrival that the
+# SDC does not share with the unit, smaller for the periphery's macros.
 OMR_MACROS :=
 export OMR_RESET_SYNC := $(if $(filter $(OMR_UNIT),core column matrix periphery),1,0)
+export OMR_SKEW_ALLOWANCE := $(if $(filter $(OMR_UNIT),eoc_fifo merge_node trigger_manager \
+  global_regs event_builder formatter lanes loss_sum),100,200)
 ifeq ($(OMR_UNIT),core)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
 ifeq ($(OMR_PNR),1)

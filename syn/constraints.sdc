@@ -37,24 +37,71 @@ if { $reset_sync } {
 }
 set io_max [expr {0.4 * $period}]
 
-# The earliest arrival at an input is a neighbour's flop, whose clock has
-# passed the parent's tree and a tree inside the neighbour like this unit's
-# own. The input budget is therefore the smallest clock insertion delay of a
-# hardened unit at the fast corner, taken as 40 ps, plus a flop's
-# clock-to-output time at that corner (about 30 ps). A budget of 30 ps alone
-# would lie inside the unit's own insertion delay and buffer nearly every
-# input bit for hold. The parent times the real paths through the macro
-# models with its own clock tree and repairs any hold left there. A
-# receiving flop needs no hold time beyond its own.
-set parent_insertion_min 40
-set input_min [expr {30 + $parent_insertion_min}]
-set output_min 0
+# The discriminator is asynchronous to clk and reaches only the first stage
+# of the pixel sampler, whose second stage absorbs a metastable sample. A
+# change near the edge only moves the crossing in which it is seen, so the
+# port is a false path for setup and hold. The rule holds as well while a
+# discriminator still reaches the hit logic directly.
+set async_inputs [get_ports -quiet discriminator_i*]
+if { [llength $async_inputs] > 0 } {
+  set data_inputs [delete_from_list $data_inputs $async_inputs]
+  set_false_path -from $async_inputs
+}
 
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# A core's row and an end-of-column FIFO's column are tied to constants by
+# the parent, so nothing is launched into them.
+set static_inputs [get_ports -quiet {core_row_i* column_i*}]
+if { [llength $static_inputs] > 0 } {
+  set data_inputs [delete_from_list $data_inputs $static_inputs]
+  set_false_path -from $static_inputs
+}
+
+# Port delays are relative to the clock at one leaf flop of the unit itself
+# (the reference pin). After clock-tree synthesis that arrival is this run's
+# insertion delay at the corner being timed, so the budget follows both
+# corners and every run while the text of this file stays the same. The leaf
+# is the clock pin of the first register in name order, which every unit's
+# netlist has. Before clock-tree synthesis the clock is ideal and the
+# reference arrival is the clock edge itself, so the budget is then relative
+# to the edge at which every flop is clocked.
+set leaf_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend leaf_pins [get_full_name $pin]
+}
+if { [llength $leaf_pins] > 0 } {
+  set leaf_pin [lindex [lsort $leaf_pins] 0]
+  set reference [list -reference_pin [get_pins $leaf_pin]]
+} else {
+  puts "WARNING constraints.sdc: [get_name [current_design]] has no register, so its port\
+    delays are relative to the ideal clock edge and do not follow its insertion delay"
+  set reference {}
+}
+
+# The earliest change at an input is the clock-to-output time of a
+# neighbour's flop at the fast corner (about 30 ps) after that neighbour's
+# own leaf. The two leaves share the parent's tree and differ by the parts
+# they do not share, a neighbour's tree like this unit's own and the
+# parent's skew between the two clock pins. The skew allowance covers that
+# difference, so the minimum input delay is the clock-to-output time less
+# the allowance, and hold on the inputs is closed inside the unit for the
+# whole window. The allowance is 200 ps for the units of the matrix chain,
+# whose leaves spread over 174 ps at BC in the core's last layout run, and
+# 100 ps for the periphery's macros, which sit side by side under one small
+# parent tree (OMR_SKEW_ALLOWANCE, set by the configuration).
+# The minimum output delay is the same window seen from the sender, so an
+# output may change as early as its receiver assumes and the receiver, not
+# the sender, pays for the skew.
+set skew_allowance [expr {[info exists ::env(OMR_SKEW_ALLOWANCE)]
+  ? $::env(OMR_SKEW_ALLOWANCE) : 200}]
+set clock_to_output 30
+set input_min [expr {$clock_to_output - $skew_allowance}]
+set output_min [expr {$skew_allowance - $clock_to_output}]
+
+set_input_delay -max $io_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $io_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 
 # Ports see a small driver and the load of a few gate inputs (fF).
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs $async_inputs]
 set_load 3.9 [all_outputs]
