@@ -70,6 +70,25 @@ module omr_periphery
       .q_o   (chip_id)
   );
 
+  // MATRIX RETURN REGISTERS
+  // The loss bit, the corrections and the configuration response enter a
+  // flop at the boundary before they reach their units.
+  typedef struct packed {
+    logic        lost;
+    logic        seu;
+    pixcfg_rsp_t rsp;
+  } matrix_return_t;
+
+  matrix_return_t matrix_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      matrix_q <= '0;
+    end else begin
+      matrix_q <= '{lost: lost_i, seu: matrix_seu_i, rsp: pixcfg_rsp_i};
+    end
+  end
+
   // CONFIGURATION AND MONITORING
   omr_cfg_t                      cfg;
   omr_monitor_t                  monitor;
@@ -147,7 +166,7 @@ module omr_periphery
       .ecr_i            (ecr),
       .bcr_i            (bcr),
       .latency_i        (cfg.latency),
-      .lost_i           (lost_i),
+      .lost_i           (matrix_q.lost),
       .tw_enable_i      (cfg.tw_enable),
       .bcast_o          (trigger_bcast),
       .desc_valid_o     (desc_valid),
@@ -187,17 +206,31 @@ module omr_periphery
 
   // BROADCAST
   // Settings and pixel requests ride the spine beside the trigger fields.
+  bcast_t bcast;
+  logic   bcast_seu;
+
   always_comb begin
-    bcast_o              = trigger_bcast;
-    bcast_o.bx_strobe    = trigger_bcast.bx_strobe || launch;
-    bcast_o.tot_limit    = cfg.tot_limit;
-    bcast_o.tw_enable    = cfg.tw_enable;
-    bcast_o.tw_threshold = cfg.tw_threshold;
-    bcast_o.pixcfg       = pixcfg_req;
+    bcast              = trigger_bcast;
+    bcast.bx_strobe    = trigger_bcast.bx_strobe || launch;
+    bcast.tot_limit    = cfg.tot_limit;
+    bcast.tw_enable    = cfg.tw_enable;
+    bcast.tw_threshold = cfg.tw_threshold;
+    bcast.pixcfg       = pixcfg_req;
     if (launch) begin
-      bcast_o.bx_stamp = '0;
+      bcast.bx_stamp = '0;
     end
   end
+
+  // The matrix is laid out apart and met only by budget, so the broadcast
+  // leaves from a register. It is the first of the BCAST_LATENCY stages, and
+  // the matrix edge has one stage less.
+  omr_bcast_reg u_bcast_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .d_i        (bcast),
+      .q_o        (bcast_o),
+      .corrected_o(bcast_seu)
+  );
 
   // READOUT FLUSH
   // The last stage of the periphery copy of the flush is one triplicated
@@ -271,11 +304,11 @@ module omr_periphery
   // Column buffers, tree nodes and flush copies sit along the whole
   // periphery, so their corrections are gathered in registered groups.
   omr_seu_gather #(
-      .WIDTH(CORE_COLS + FLUSH_GROUPS + 2)
+      .WIDTH(CORE_COLS + FLUSH_GROUPS + 3)
   ) u_seu_gather (
       .clk_i (clk_i),
       .rst_ni(rst_n),
-      .seu_i ({flush_corrected, tree_seu, eoc_seu}),
+      .seu_i ({bcast_seu, flush_corrected, tree_seu, eoc_seu}),
       .seu_o (readout_seu)
   );
 
@@ -395,7 +428,7 @@ module omr_periphery
     monitor.truncated    = truncated;
     monitor.duplicate    = duplicate;
     monitor.watchdog     = watchdog;
-    monitor.seu          = {readout_seu, matrix_seu_i, builder_seu, trigger_seu, cmd_seu};
+    monitor.seu          = {readout_seu, matrix_q.seu, builder_seu, trigger_seu, cmd_seu};
     monitor.lost_hits    = lost_hits;
     monitor.l1id         = l1id;
     monitor.bcid         = bcid;
@@ -411,7 +444,7 @@ module omr_periphery
       .cfg_o           (cfg),
       .monitor_i       (monitor),
       .adc_result_i    (adc_result),
-      .pixcfg_rsp_i    (pixcfg_rsp_i),
+      .pixcfg_rsp_i    (matrix_q.rsp),
       .pixcfg_req_o    (pixcfg_req),
       .readback_valid_o(readback_valid),
       .readback_o      (readback),
@@ -447,8 +480,8 @@ module omr_periphery
 
   `OMR_ASSERT_KNOWN(a_strobe_known, bx_strobe, clk_i, rst_n)
   `OMR_ASSERT(a_strobe_phase, !bx_strobe || (phase == LAST_PHASE), clk_i, rst_n)
-  `OMR_ASSERT(a_launch_phase, bcast_o.bx_strobe == (phase == LAST_PHASE), clk_i, rst_n)
-  `OMR_ASSERT(a_flush_depth, flush_group[0] == $past(bcast_o.flush, BCAST_LATENCY), clk_i, rst_n)
+  `OMR_ASSERT(a_launch_phase, bcast.bx_strobe == (phase == LAST_PHASE), clk_i, rst_n)
+  `OMR_ASSERT(a_flush_depth, flush_group[0] == $past(bcast.flush, BCAST_LATENCY), clk_i, rst_n)
   `OMR_ASSERT(a_flush_together, flush_group == '0 || flush_group == '1, clk_i, rst_n)
 
 endmodule

@@ -38,12 +38,12 @@ OMR_MACROS := eoc_fifo merge_node trigger_manager global_regs event_builder form
   lanes loss_sum
 endif
 else ifeq ($(OMR_UNIT),column)
-export VERILOG_TOP_PARAMS = CORE_ROWS 48 BUFFER_DEPTH 8 NUM_TAGS 32 SPAN 12
+export VERILOG_TOP_PARAMS = CORE_ROWS 48 BUFFER_DEPTH 8 NUM_TAGS 32 SPAN 14
 export SYNTH_BLACKBOXES = omr_core
 else ifeq ($(OMR_UNIT),broadcast)
-export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 12 LATENCY 3
+export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 14 LATENCY 2
 else ifeq ($(OMR_UNIT),hit_or)
-export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 12
+export VERILOG_TOP_PARAMS = CORE_COLS 56 SPAN 14
 else ifeq ($(OMR_UNIT),matrix)
 export VERILOG_TOP_PARAMS = CORE_ROWS 8 CORE_COLS 8 BUFFER_DEPTH 8 NUM_TAGS 32
 OMR_MACROS := core

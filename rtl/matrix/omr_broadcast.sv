@@ -5,8 +5,9 @@ module omr_broadcast
   import omr_pkg::*;
 #(
     parameter int unsigned CORE_COLS = 56,
-    parameter int unsigned SPAN = 12,  // columns between edge registers
-    parameter int unsigned LATENCY = 3  // clocks from bcast_i to every column foot
+    parameter int unsigned SPAN = 14,  // columns between edge registers
+    parameter int unsigned LATENCY = 2,  // clocks from bcast_i to every column foot
+    parameter int unsigned STROBE_LATENCY = BCAST_LATENCY - 1  // clocks from bcast_i to strobe_o
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -23,7 +24,7 @@ module omr_broadcast
 
   `OMR_ASSERT_INIT(a_core_cols, CORE_COLS >= 2 && CORE_COLS <= MAX_CORE_COLS)
   `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
-  `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < BCAST_LATENCY)
+  `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < STROBE_LATENCY)
 
   // EDGE STATIONS
   // Side 0 runs left from the centre and side 1 right. Station h serves the
@@ -109,14 +110,14 @@ module omr_broadcast
   end
 
   // STROBE AT THE REGIONS
-  logic [BCAST_LATENCY-1:0] strobe_d;
-  logic [BCAST_LATENCY-1:0] strobe_q;
-  logic                     strobe_seu;
+  logic [STROBE_LATENCY-1:0] strobe_d;
+  logic [STROBE_LATENCY-1:0] strobe_q;
+  logic                      strobe_seu;
 
-  assign strobe_d = {strobe_q[BCAST_LATENCY-2:0], bcast_i.bx_strobe};
+  assign strobe_d = {strobe_q[STROBE_LATENCY-2:0], bcast_i.bx_strobe};
 
   omr_tmr_reg #(
-      .WIDTH(BCAST_LATENCY)
+      .WIDTH(STROBE_LATENCY)
   ) u_strobe (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -126,7 +127,7 @@ module omr_broadcast
       .corrected_o(strobe_seu)
   );
 
-  assign strobe_o = strobe_q[BCAST_LATENCY-1];
+  assign strobe_o = strobe_q[STROBE_LATENCY-1];
 
   // CORRECTIONS ALONG THE EDGE
   // The strobe chain sits at the centre and reports with the first column right of it.

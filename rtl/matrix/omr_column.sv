@@ -7,7 +7,7 @@ module omr_column
     parameter int unsigned CORE_ROWS = 48,
     parameter int unsigned BUFFER_DEPTH = 8,
     parameter int unsigned NUM_TAGS = 32,
-    parameter int unsigned SPAN = 12,  // core rows between spine registers
+    parameter int unsigned SPAN = 14,  // core rows between spine registers
     localparam int unsigned PIXEL_ROWS = CORE_ROWS * CORE_SIZE
 ) (
     input  logic                                          clk_i,

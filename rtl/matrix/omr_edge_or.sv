@@ -6,7 +6,7 @@ module omr_edge_or
 #(
     parameter int unsigned WIDTH = 1,
     parameter int unsigned CORE_COLS = 56,
-    parameter int unsigned SPAN = 12  // columns between edge registers
+    parameter int unsigned SPAN = 14  // columns between edge registers
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,

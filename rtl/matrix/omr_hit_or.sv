@@ -5,7 +5,7 @@ module omr_hit_or
   import omr_pkg::*;
 #(
     parameter int unsigned CORE_COLS = 56,
-    parameter int unsigned SPAN = 12  // columns between edge registers
+    parameter int unsigned SPAN = 14  // columns between edge registers
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,

@@ -26,11 +26,15 @@ module omr_matrix
     output logic seu_o  // triplicated state corrected
 );
 
+  // The periphery's output register is the first stage of the broadcast
+  // latency, so the matrix has one clock less from bcast_i.
+  localparam int unsigned LATENCY = BCAST_LATENCY - 1;
+
   // Smallest register spacing, in cores, at which the edge and column hops
-  // fit in the broadcast latency, less the register in every core.
+  // fit in the matrix latency, less the register in every core.
   function automatic int unsigned spine_span(int unsigned rows, int unsigned cols);
     for (int unsigned span = 1; span < rows + cols; span++) begin
-      if ((cols - cols / 2 + span - 1) / span + (rows + span - 1) / span < BCAST_LATENCY) begin
+      if ((cols - cols / 2 + span - 1) / span + (rows + span - 1) / span < LATENCY) begin
         return span;
       end
     end
@@ -39,7 +43,7 @@ module omr_matrix
 
   localparam int unsigned SPAN = spine_span(CORE_ROWS, CORE_COLS);
   localparam int unsigned ROW_HOPS = (CORE_ROWS + SPAN - 1) / SPAN;
-  localparam int unsigned EDGE_LATENCY = BCAST_LATENCY - 1 - ROW_HOPS;
+  localparam int unsigned EDGE_LATENCY = LATENCY - 1 - ROW_HOPS;
   localparam int unsigned LEFT_COLS = CORE_COLS / 2;
   localparam int unsigned RIGHT_COLS = CORE_COLS - LEFT_COLS;
 
@@ -67,9 +71,10 @@ module omr_matrix
   logic                   spine_seu;
 
   omr_broadcast #(
-      .CORE_COLS(CORE_COLS),
-      .SPAN     (SPAN),
-      .LATENCY  (EDGE_LATENCY)
+      .CORE_COLS     (CORE_COLS),
+      .SPAN          (SPAN),
+      .LATENCY       (EDGE_LATENCY),
+      .STROBE_LATENCY(LATENCY)
   ) u_broadcast (
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
@@ -168,8 +173,8 @@ module omr_matrix
 
   `OMR_ASSERT_INIT(a_edge_fits, EDGE_LATENCY >= (RIGHT_COLS + SPAN - 1) / SPAN)
   `OMR_ASSERT(a_one_answer, $onehot0(answering), clk_i, rst_n)
-  `OMR_ASSERT(a_flush_empties, $past(bcast_i.flush, BCAST_LATENCY + 1) |-> col_valid_o == '0,
-              clk_i, rst_n)
+  `OMR_ASSERT(a_flush_empties, $past(bcast_i.flush, LATENCY + 1) |-> col_valid_o == '0, clk_i,
+              rst_n)
   `OMR_ASSERT_KNOWN(a_rsp_valid_known, pixcfg_rsp_o.valid, clk_i, rst_n)
 
 endmodule

@@ -27,12 +27,15 @@ module omr_eoc_fifo
   // Pointers, fill level and the token flag and tag of every word are
   // triplicated. The rest of a word is hit data and is not protected.
   typedef struct packed {
+    logic              ready;      // room for a word, the registered col_ready_o
     logic [PTR_W-1:0]  write_ptr;
     logic [PTR_W-1:0]  read_ptr;
     logic [FILL_W-1:0] fill;
     logic              held;       // beat shown last clock and not taken
     logic              held_pair;
   } state_t;
+
+  localparam state_t STATE_RESET = '{ready: 1'b1, default: '0};
 
   typedef struct packed {
     logic             token;
@@ -63,7 +66,10 @@ module omr_eoc_fifo
   assign held_q      = state_q.held;
   assign held_pair_q = state_q.held_pair;
 
-  assign col_ready_o = (fill_q != FILL_W'(DEPTH));
+  // The ready leaves from the state register, because the matrix is laid
+  // out apart and met only by budget. It is the fill compare of the next
+  // state, so it equals the compare of the present one.
+  assign col_ready_o = state_q.ready;
   assign push        = col_valid_i && col_ready_o;
 
   always_comb begin
@@ -126,12 +132,14 @@ module omr_eoc_fifo
       state_d.read_ptr = read_ptr_q + (pair ? PTR_W'(2) : PTR_W'(1));
     end
     if (flush_i) begin
-      state_d = '0;
+      state_d = STATE_RESET;
     end
+    state_d.ready = (state_d.fill != FILL_W'(DEPTH));
   end
 
   omr_tmr_reg #(
-      .WIDTH($bits(state_t))
+      .WIDTH      ($bits(state_t)),
+      .RESET_VALUE(STATE_RESET)
   ) u_state (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -182,6 +190,7 @@ module omr_eoc_fifo
 
   // The flush ends every transfer in progress, so the hold rules skip it.
   `OMR_ASSERT(a_fill_range, fill_q <= FILL_W'(DEPTH), clk_i, rst_ni)
+  `OMR_ASSERT(a_ready_fill, col_ready_o == (fill_q != FILL_W'(DEPTH)), clk_i, rst_ni)
   `OMR_ASSERT(a_col_stable, col_waits && !flush_i |=> col_valid_i && $stable(col_word_i), clk_i,
               rst_ni)
   `OMR_ASSERT(a_beat_held, beat_waits && !flush_i |=> beat_valid_o && $stable(beat_o.valid), clk_i,

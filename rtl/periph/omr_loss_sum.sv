@@ -15,6 +15,19 @@ module omr_loss_sum
   localparam int unsigned LEVELS = $clog2(CORE_COLS);
   localparam int unsigned LEAVES = 1 << LEVELS;
 
+  // COLUMN REGISTERS
+  // The counts come from the matrix, which is laid out apart, so they enter
+  // a flop before the first add.
+  logic [CORE_COLS-1:0][LOSS_W-1:0] col_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_lost_q <= '0;
+    end else begin
+      col_lost_q <= col_lost_i;
+    end
+  end
+
   // ADDER TREE
   // One register per level keeps every stage to a single 18-bit add.
   logic [LEAVES-1:0][LOSS_SUM_W-1:0] leaf;
@@ -22,7 +35,7 @@ module omr_loss_sum
 
   for (genvar column = 0; column < LEAVES; column++) begin : g_leaf
     if (column < CORE_COLS) begin : g_used
-      assign leaf[column] = LOSS_SUM_W'(col_lost_i[column]);
+      assign leaf[column] = LOSS_SUM_W'(col_lost_q[column]);
     end else begin : g_pad
       assign leaf[column] = '0;
     end

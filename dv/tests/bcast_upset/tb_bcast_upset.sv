@@ -197,7 +197,7 @@ module tb_bcast_upset;
       end
       compare_bcast(u_core.bcast_q, sent_before(LATENCY + 1), CORE_COLUMN, "core register");
       compare(u_head.flush_q == sent_before(LATENCY + 1).flush, "column head flush register");
-      compare(strobe == sent_before(BCAST_LATENCY).bx_strobe, "strobe at the regions");
+      compare(strobe == sent_before(BCAST_LATENCY - 1).bx_strobe, "strobe at the regions");
       check(!$isunknown({spine_seu, core_seu, head_seu}), "correction flag unknown");
 
       check(spine_seu == spine_due.exists(cycle), $sformatf(

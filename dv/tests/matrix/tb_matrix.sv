@@ -36,6 +36,17 @@ module tb_matrix;
   pixcfg_rsp_t                                       pixcfg_rsp;
   logic                                              seu;
 
+  // The periphery's output register is the first stage of BCAST_LATENCY.
+  bcast_t                                            bcast_port;
+
+  omr_bcast_reg u_bcast_out (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .d_i        (bcast),
+      .q_o        (bcast_port),
+      .corrected_o()
+  );
+
   omr_matrix #(
       .CORE_ROWS   (CORE_ROWS),
       .CORE_COLS   (CORE_COLS),
@@ -44,7 +55,7 @@ module tb_matrix;
   ) u_matrix (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .bcast_i        (bcast),
+      .bcast_i        (bcast_port),
       .discriminator_i(discriminator),
       .pixel_analog_o (pixel_analog),
       .hit_or_o       (hit_or),
@@ -258,7 +269,7 @@ module tb_matrix;
               u_matrix.g_column[column].u_column.u_head.flush_q ==
               sent[clock_count-BCAST_LATENCY].flush,
             $sformatf(
-            "column head %0d trigger or flush differs from bcast_i %0d clocks earlier",
+            "column head %0d trigger or flush differs from the broadcast sent %0d clocks earlier",
             column,
             BCAST_LATENCY
             ));
@@ -279,7 +290,7 @@ module tb_matrix;
         if (rst_n && clock_count > ORIGIN && sent.exists(clock_count - BCAST_LATENCY)) begin
           check(u_matrix.g_column[column].u_column.g_core[row].u_core.bcast_q == column_view(
                 sent[clock_count-BCAST_LATENCY], column), $sformatf(
-                "core (%0d, %0d) broadcast differs from bcast_i %0d clocks earlier",
+                "core (%0d, %0d) broadcast differs from the broadcast sent %0d clocks earlier",
                 row,
                 column,
                 BCAST_LATENCY

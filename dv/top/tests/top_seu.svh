@@ -164,18 +164,19 @@
   // BROADCAST SPINE
   // The geometry is derived here as omr_matrix derives it: the smallest
   // register spacing at which the edge and column hops fit in the broadcast
-  // latency, less the register in every core. A station is numbered
-  // side * SEU_COL_HOPS + hop and a pad register column * SEU_EDGE_LATENCY + stage.
+  // latency less the periphery's output register, less the register in every
+  // core. A station is numbered side * SEU_COL_HOPS + hop and a pad register
+  // column * SEU_EDGE_LATENCY + stage.
   function automatic int seu_spine_span();
     for (int span = 1; span < CORE_ROWS + CORE_COLS; span++)
-      if ((CORE_COLS - CORE_COLS / 2 + span - 1) / span + (CORE_ROWS + span - 1) / span < BCAST_LATENCY) return span;
+      if ((CORE_COLS - CORE_COLS / 2 + span - 1) / span + (CORE_ROWS + span - 1) / span < BCAST_LATENCY - 1) return span;
     return CORE_ROWS + CORE_COLS;
   endfunction
 
   localparam int SEU_SPAN = seu_spine_span();
   localparam int SEU_LEFT_COLS = CORE_COLS / 2;
   localparam int SEU_COL_HOPS = (CORE_COLS - SEU_LEFT_COLS + SEU_SPAN - 1) / SEU_SPAN;
-  localparam int SEU_EDGE_LATENCY = BCAST_LATENCY - 1 - (CORE_ROWS + SEU_SPAN - 1) / SEU_SPAN;
+  localparam int SEU_EDGE_LATENCY = BCAST_LATENCY - 2 - (CORE_ROWS + SEU_SPAN - 1) / SEU_SPAN;
 
   function automatic int seu_side_hops(int side);
     return ((side == 0 ? SEU_LEFT_COLS : CORE_COLS - SEU_LEFT_COLS) + SEU_SPAN - 1) / SEU_SPAN;
