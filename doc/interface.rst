@@ -650,6 +650,61 @@ the broadcast ``bcast_t`` from the periphery, and the pixel-configuration read
 response. One more bit, ``lost_o``, carries the loss bit of the whole matrix
 (see Lost-hit flag).
 
+The matrix and the periphery are laid out apart and meet only by budget, so
+every signal between them leaves a flop on one side and enters a flop on the
+other. A triplicated register counts as a flop with its vote. On the receiving
+side the port reaches its flop directly or as that flop's load enable, never
+through arithmetic or a compare. The periphery's broadcast register is the
+first of the ``BCAST_LATENCY`` stages, so ``bcast_t`` reaches every region and
+column head ``BCAST_LATENCY`` - 1 (7) clocks after it appears on
+``omr_matrix.bcast_i``. The last column of the table gives the clocks that
+the interface registers add to a signal's path.
+
+.. list-table:: Registers at the column interface
+   :header-rows: 1
+
+   * - Signal
+     - Launching register
+     - Capturing register
+     - Clocks
+   * - ``bcast_t``
+     - periphery broadcast output register (timing fields voted)
+     - centre edge stations and strobe delay line of the edge spine
+     - none, the matrix edge has one stage less
+   * - ``col_valid_o``, ``col_word_o``
+     - main entry of the last core's column stage (valid, token flag and tag
+       voted)
+     - end-of-column FIFO pointers and fill (push enable), word and guard
+       registers
+     - none
+   * - ``col_ready_i``
+     - ready bit of the end-of-column FIFO state (voted), the fill compare of
+       the next state
+     - valid bits and entries of the last core's column stage (its give
+       enable)
+     - none, it equals the compare of the present fill
+   * - ``col_lost_o``
+     - loss count register of the last core
+     - column register of the loss sum
+     - 1 for the lost-hit counter
+   * - ``lost_o``
+     - hit-OR output register of the matrix edge
+     - periphery loss register, then the ring of the trigger manager in phase 7
+     - 1, within the crossing, so ``LOSS_DELAY`` is unchanged
+   * - ``hit_or_o``
+     - hit-OR output register of the matrix edge
+     - chip pins, not the periphery
+     - none
+   * - ``pixcfg_rsp_o``
+     - last return register of the matrix edge
+     - periphery response register, then ``PIX_READ_DATA``
+     - 1, within the 64 clocks of a pixel operation
+   * - ``seu_o``
+     - last return register of the matrix edge
+     - periphery correction register, then the monitor register of the
+       register file
+     - 1
+
 .. list-table:: ``col_word_t``
    :header-rows: 1
 
@@ -1379,7 +1434,8 @@ edge, up every column spine and in every core.
      - timing fields of the broadcast register, readout token state, column
        stage valid bits, token flag and tag of both entries
    * - end-of-column FIFO
-     - pointers, fill level, held beat, token flag and tag of every stored word
+     - pointers, fill level, ready, held beat, token flag and tag of every
+       stored word
    * - merge node
      - phase, output valid bits, beat valid bits, token flags and tags of both
        entries
@@ -1388,7 +1444,7 @@ edge, up every column spine and in every core.
        release pulse, released tag and recovery state
    * - periphery
      - the delayed copies of ``flush`` for the end-of-column FIFOs, merge nodes
-       and builder
+       and builder, and the timing fields of the broadcast output register
 
 Record data (stale flag, core row, region, column, hit map and ToT) is not
 protected. An upset there can change a record, but it cannot move a word into
@@ -1419,9 +1475,9 @@ upset. Each copy is rewritten from the vote every clock, so an upset makes the
 copies disagree for exactly one clock, whether the word moves, waits under
 back-pressure or the entry is empty. Cores, column heads and column spine
 registers report through the return chain of their column, and the
-end-of-column FIFOs and merge nodes and the periphery copies of ``flush``
-through a registered OR tree in groups of eight, which is the fifth source of
-``SEU_LOGIC``. The edge spine gathers its corrections in its own registered OR
+end-of-column FIFOs, merge nodes, the periphery copies of ``flush`` and the
+broadcast output register through a registered OR tree in groups of eight,
+which is the fifth source of ``SEU_LOGIC``. The edge spine gathers its corrections in its own registered OR
 along the edge, which meets the column returns in the last register of the
 matrix. Corrections that meet in one OR on the same clock count once.
 Two upsets in the copies of one bit within one clock are not corrected. The

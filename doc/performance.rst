@@ -767,14 +767,16 @@ Notes on the set-up:
   end on the front ends inside each core's footprint. The matrix run removes
   them from its top after reading the RTL, so they stay pins of the core
   macros and are not routed to the matrix edge.
-- Every data input of a unit has a minimum arrival of 70 ps, a flop's
-  clock-to-output time at the fast corner (30 ps) after a clock insertion
-  delay of 40 ps, taken as the smallest a neighbouring unit's flops see. The
-  earlier budget of 30 ps alone lay inside the unit's own insertion delay, so
-  hold repair buffered most input bits of the small units (963 logic cells
-  and 746 hold buffers in a merge node). The parent times the same paths
-  again through the macro models, with the real arrival from its own clock
-  tree, and repairs any hold left there.
+- The minimum arrival at a data input is a flop's clock-to-output time at
+  the fast corner (30 ps) less a skew allowance, relative to the unit's own
+  clock at a leaf flop (the reference pin of the SDC). The allowance is
+  200 ps in the matrix chain and 100 ps in the periphery's macros. The
+  earlier budget of 70 ps from the ideal edge lay inside the unit's own
+  insertion delay, so hold repair buffered most input bits (8,029 hold
+  buffers in the core). The discriminator inputs are asynchronous and the
+  core row and column inputs are tied off, so all three are false paths. The
+  parent times the same paths again through the macro models, with the real
+  arrival from its own clock tree, and repairs any hold left there.
 - Before clock-tree synthesis the asynchronous pins of the flops are not
   timed, because the reset nets are not yet buffered. The flow's hook at
   clock-tree synthesis removes that exception, so recovery and removal from

@@ -88,6 +88,13 @@ configuration and scripts, the tool versions and the keys of its macros, so a
 finished run is used again. `scripts/pnr_report.py` reads the runs whose keys
 match the checkout into one table.
 
+`make pnr` never joins the matrix and the periphery in one run, so nothing
+times the paths between them as a whole. That boundary is timed by budget
+instead. Every signal of the column interface leaves a register on one side
+and enters a register on the other, and each side meets the port delays of
+the shared SDC (40 % of the period, and a minimum relative to its own clock
+at a leaf flop less a skew allowance) on its own.
+
 The top-level tests build the whole chip at 64 x 64 and 192 x 224. Verilator
 would otherwise schedule every core instance on its own, and its hierarchical
 build ignores modules with parameters, so each build makes `omr_core` once into
