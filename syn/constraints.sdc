@@ -72,7 +72,7 @@ if { [llength $leaf_pins] > 0 } {
   set leaf_pin [lindex [lsort $leaf_pins] 0]
   set reference [list -reference_pin [get_pins $leaf_pin]]
 } else {
-  puts "WARNING constraints.sdc: [get_name [current_design]] has no register, so its port\
+  puts "WARNING constraints.sdc: [current_design] has no register, so its port\
     delays are relative to the ideal clock edge and do not follow its insertion delay"
   set reference {}
 }
