@@ -30,7 +30,7 @@ class omr_env;
   int global_crossing;
   int resets;
   int preamble;
-  pixel_change_t changes[$];
+  pix_row_t samples[MAX_PIX_ROWS];  // latest sample of every pixel
 
   // STIMULUS CONTROL
   bit random_triggers;
@@ -85,6 +85,7 @@ class omr_env;
   int adc_grid;
   int cal_checks;
   int hit_or_checks;
+  int no_sample_judged;  // pulses without a sample in or after a crossing whose hits were judged
 
   function new(int core_rows_in, int core_cols_in, int depth, int tags, int latency_limit, int chip, int skew_seed);
     core_rows = core_rows_in;
@@ -126,6 +127,7 @@ class omr_env;
     link.restart();
     adc.restart();
     hit_or_expect.delete();
+    for (int r = 0; r < MAX_PIX_ROWS; r++) samples[r] = '0;
     link_hist.delete();
     marker_hist.delete();
     link_hist.push_back('{-1000, 2});
@@ -153,6 +155,7 @@ class omr_env;
     crossing++;
     global_crossing++;
     model.begin_crossing(crossing);
+    if (crossing < 2) hit_or_expect[crossing] = 0;
     decoder.lock_syncs = int'(model.regs[REG_CMD_LOCK][3:0]);
     decoder.unlock_invalids = int'(model.regs[REG_CMD_LOCK][7:4]);
     nibble = source.next_nibble();
@@ -211,19 +214,30 @@ class omr_env;
     if (item.addr >= REG_ADC_RESULT_0 && item.addr < REG_ADC_RESULT_0 + ADC_CHANNELS) item.kind = 4;
   endfunction
 
-  function void sensor_step(ref pixel_change_t applied[$]);
-    sensor.step(global_crossing, applied);
-    if (crossing == 0) model.sample_after_reset(sensor);
-    else foreach (applied[i]) model.pixel_change(crossing, applied[i].row, applied[i].col, applied[i].level);
-    expect_hit_or();
+  function void random_trigger();
     if (random_triggers && crossing >= trigger_from && crossing <= trigger_until && source.triggers_scheduled < trigger_limit
         && urand_real() < trigger_rate)
       if (!source.schedule_trigger(crossing, model.latency_now())) trigger_failures++;
   endfunction
 
+  // FRONT END SAMPLES
+  // The model takes its edges from the levels on the pins at each sampling
+  // edge, not from the crossings the stimulus meant. Crossing 0 after a reset
+  // has no sample, so a pulse held through the release gives its leading
+  // edge in crossing 1.
+  function void sampling_instant(pix_row_t pins[MAX_PIX_ROWS]);
+    if (crossing > 0)
+      for (int r = 0; r < rows; r++) begin
+        pix_row_t changed = pins[r] ^ samples[r];
+        if (changed == '0) continue;
+        for (int c = 0; c < cols; c++) if (changed[c]) model.pixel_change(crossing, r, c, pins[r][c]);
+        samples[r] = pins[r];
+      end
+    expect_hit_or();
+  endfunction
+
   function void expect_hit_or();
     bit [3:0] value = '0;
-    if (crossing < 2) hit_or_expect[crossing] = 0;
     if (crossing <= model.pixcfg_until) begin
       hit_or_expect[crossing+2] = -1;
       return;
@@ -232,7 +246,7 @@ class omr_env;
       pix_row_t even_cols;
       for (int c = 0; c < MAX_PIX_COLS; c += 2) even_cols[c] = 1;
       for (int r = 0; r < rows; r++) begin
-        pix_row_t active = sensor.level[r] & model.hit_or_mask[r];
+        pix_row_t active = samples[r] & model.hit_or_mask[r];
         if (active == '0) continue;
         if ((active & even_cols) != '0) value[2*(r%2)] = 1;
         if ((active & ~even_cols) != '0) value[2*(r%2)+1] = 1;
@@ -313,6 +327,7 @@ class omr_env;
       omr_log::check(event_in.count == 0 && event_in.data.size() == 0, $sformatf("%s: empty event carries %0d records", name, event_in.count));
     end else begin
       check_hits(item, event_in, name);
+      count_no_sample(item);
       mark_triggered(item, event_in);
     end
     lost_flag.check_event(item, event_in, name);
@@ -779,6 +794,15 @@ class omr_env;
     end
   endfunction
 
+  // A sampling edge at the end of the crossing instead of in phase 5 would
+  // see a pulse without a sample in crossing x in the event of x-1.
+  function void count_no_sample(omr_exp_event item);
+    int offset = global_crossing - crossing;
+    if (item.latency_fuzzy) return;
+    for (int x = item.n; x <= item.n + 1; x++)
+      if (sensor.no_sample_at.exists(x + offset)) no_sample_judged += sensor.no_sample_at[x+offset].size();
+  endfunction
+
   function bit plant_now(string kind);
     if (plant != kind || planted) return 0;
     planted = 1;
@@ -985,6 +1009,8 @@ class omr_env;
              model.hits_in_triggered, model.hits_lost_in_triggered, model.lost_certain, model.lost_maybe, model.event_latency_max);
     $display("summary: %0d readbacks, %0d status blocks, %0d markers, %0d sensor clusters, %0d trigger frames, %0d frames dropped by the decoder model",
              readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
+    $display("summary: sensor edges in phases 0 to 7, rising %s, falling %s, %0d pulses without a sample, %0d of them in or after a judged crossing",
+             sensor.phase_counts(1), sensor.phase_counts(0), sensor.no_sample_pulses, no_sample_judged);
 
     // UNCERTAIN OUTCOMES
     // A hit whose entry may or may not have found room, an empty flag the tag

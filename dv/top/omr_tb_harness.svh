@@ -124,6 +124,8 @@
     end else if (!awaiting_crossing) phase++;
     bx_previous = bx_clk;
     if (!awaiting_crossing && rst_n) begin
+      if (phase > 0) drive_discriminators();
+      if (phase == SAMPLE_PHASE) sample_discriminators();
       omr_log::check(bx_clk == (phase < 4), $sformatf("bx_clk_o is %0d in phase %0d", bx_clk, phase));
       if (phase > 0) omr_log::check(lane_word == lane_word_held, $sformatf("lane_word_o changes in phase %0d", phase));
       check_cal();
@@ -148,11 +150,28 @@
 
   function automatic void crossing_start();
     cmd_nibble = env.begin_crossing();
-    env.sensor_step(applied);
-    foreach (applied[i]) discriminator[applied[i].row][applied[i].col] = applied[i].level;
+    drive_discriminators();
+    env.random_trigger();
     lane_word_held = lane_word;
     env.take_link(lane_word);
     if (cal_inject) inject();
+  endfunction
+
+  // FRONT END
+  // The sensor runs on its own clock count, which stands still in reset. Its
+  // changes of the reset clocks are driven together in phase 0 of crossing 0.
+  function automatic void drive_discriminators();
+    env.sensor.advance(PHASES * env.global_crossing + phase, applied);
+    foreach (applied[i]) discriminator[applied[i].row][applied[i].col] = applied[i].level;
+  endfunction
+
+  // The change of this clock is already on the pins, and the sampling edge
+  // ends the clock.
+  function automatic void sample_discriminators();
+    pix_row_t pins[MAX_PIX_ROWS];
+    for (int r = 0; r < MAX_PIX_ROWS; r++) pins[r] = '0;
+    for (int r = 0; r < PIXEL_ROWS; r++) pins[r] = pix_row_t'(discriminator[r]);
+    env.sampling_instant(pins);
   endfunction
 
   function automatic void inject();
@@ -247,6 +266,9 @@
     wait_commands();
   endtask
 
+  // The leading edge is sampled in crossing n and the pulse lasts length
+  // samples, with each edge in a random phase of the eight clocks before its
+  // sampling edge. Length 0 gives a pulse that covers no sampling edge.
   function automatic bit hit_at(int row, int col, int n, int length);
     return env.sensor.add_pulse(row, col, env.global_crossing - env.crossing + n, length);
   endfunction

@@ -582,14 +582,6 @@ class omr_model;
     end
   endfunction
 
-  // After a reset every high discriminator gives a leading edge in crossing 0.
-  function void sample_after_reset(omr_sensor sensor);
-    for (int r = 0; r < rows; r++) begin
-      if (sensor.level[r] == '0) continue;
-      for (int c = 0; c < cols; c++) if (sensor.level[r][c]) pixel_change(0, r, c, 1);
-    end
-  endfunction
-
   // OCCUPANCY
   // The first crossing whose leading edges may find the entry free (low) and
   // the first whose edges certainly do (high). A triggered entry is read no

@@ -1,25 +1,27 @@
 // SENSOR AND FRONT END
 typedef struct {
-  int pixel;
-  int length;
-} pulse_t;
-
-typedef struct {
   int row;
   int col;
   bit level;
 } pixel_change_t;
 
+// Clocks of the crossing are counted from phase 0, and the sampling edge of
+// crossing n ends clock 8n + 5. Every change is made on a falling clock edge,
+// so a change in clock 8n - 2 to 8n + 5 is first sampled in crossing n.
+localparam int SAMPLE_PHASE = 5;
+
 class omr_sensor;
   int rows;
   int cols;
   pix_row_t level[MAX_PIX_ROWS];
-  int last_high[];  // last crossing each pixel is high
-  pulse_t starts[int][$];
-  int ends[int][$];
+  int last_high[];  // last crossing each pixel may be high
+  pixel_change_t pending[int][$];  // by clock
+  int clock;  // last clock driven
   real density;  // hits per pixel per crossing
   real walk_probability;
   int walk_tot;
+  real no_sample_probability;  // per cluster, a pulse beside it that covers no sampling edge
+  int instant_percent;  // edges placed next to a sampling edge, half before and half after
   bit random_on;
   int row_low;  // random hits are placed in these pixel rows and columns
   int row_high;
@@ -33,15 +35,24 @@ class omr_sensor;
   int cluster_pixels;
   int dropped;
 
+  // EDGE STATISTICS
+  int rises[PHASES];
+  int falls[PHASES];
+  int no_sample_pulses;
+  int no_sample_at[int][$];  // pixels of those pulses, by crossing
+
   function new(int pixel_rows, int pixel_cols);
     rows = pixel_rows;
     cols = pixel_cols;
     last_high = new[rows * cols];
     foreach (last_high[i]) last_high[i] = -1000000;
     for (int r = 0; r < MAX_PIX_ROWS; r++) level[r] = '0;
+    clock = -1;
     density = 0.00094;
     walk_probability = 0.5;
     walk_tot = 2;
+    no_sample_probability = 0.2;
+    instant_percent = 60;
     row_low = 0;
     row_high = rows - 1;
     col_low = 0;
@@ -55,20 +66,68 @@ class omr_sensor;
     return start >= last_high[row*cols+col] + 2;
   endfunction
 
+  // A clock for an edge first sampled in crossing n, from earliest on.
+  // Returns -1 when that window has passed.
+  function int edge_clock(int n, int earliest);
+    int first = PHASES * n - 2;
+    int last = PHASES * n + SAMPLE_PHASE;
+    int draw = int'(urand(100));
+    int pick;
+    if (max_int(first, earliest) > last) return -1;
+    if (draw < instant_percent / 2) pick = last;
+    else if (draw < instant_percent) pick = first;
+    else pick = urand_between(first, last);
+    if (pick < earliest) pick = urand_between(earliest, last);
+    return pick;
+  endfunction
+
+  function void schedule(int at, int index, bit value);
+    pixel_change_t change;
+    change.row = index / cols;
+    change.col = index % cols;
+    change.level = value;
+    pending[at].push_back(change);
+  endfunction
+
+  // A pulse of length samples with its leading edge sampled in crossing
+  // start. Length 0 places both edges between two sampling edges, so the
+  // chip must not see the pulse at all.
   function bit add_pulse(int row, int col, int start, int length);
-    pulse_t pulse;
     int index;
-    if (row < 0 || row >= rows || col < 0 || col >= cols || length < 1) return 0;
+    int rise;
+    int fall;
+    if (row < 0 || row >= rows || col < 0 || col >= cols || length < 0) return 0;
     index = row * cols + col;
     if (!pixel_free(row, col, start)) begin
       dropped++;
       return 0;
     end
-    pulse.pixel = index;
-    pulse.length = length;
-    starts[start].push_back(pulse);
-    last_high[index] = start + length - 1;
-    pulses++;
+    if (length == 0) begin
+      int first = max_int(PHASES * start - 2, clock + 1);
+      int last = PHASES * start + SAMPLE_PHASE;
+      if (first >= last) return 0;
+      if (urand(2) == 0) begin
+        rise = first;
+        fall = last;
+      end else begin
+        rise = urand_between(first, last - 1);
+        fall = urand_between(rise + 1, last);
+      end
+      no_sample_pulses++;
+      no_sample_at[start].push_back(index);
+      last_high[index] = start;
+    end else begin
+      rise = edge_clock(start, clock + 1);
+      if (rise < 0) begin
+        omr_log::error($sformatf("sensor: pulse of row %0d column %0d placed after the sampling edge of crossing %0d", row, col, start));
+        return 0;
+      end
+      fall = edge_clock(start + length, rise + 1);
+      last_high[index] = start + length - 1;
+      pulses++;
+    end
+    schedule(rise, index, 1);
+    schedule(fall, index, 0);
     return 1;
   endfunction
 
@@ -117,6 +176,13 @@ class omr_sensor;
       if (i > 0 && tot <= walk_tot && urand_real() < walk_probability) start = n + 1;
       if (add_pulse(pixel_row[i], pixel_col[i], start, tot)) cluster_pixels++;
     end
+    if (urand_real() < no_sample_probability) begin
+      int direction = int'(urand(4));
+      int row = pixel_row[0] + ((direction == 0) ? 1 : (direction == 1) ? -1 : 0);
+      int col = pixel_col[0] + ((direction == 2) ? 1 : (direction == 3) ? -1 : 0);
+      if (row >= row_low && row <= row_high && col >= col_low && col <= col_high && pixel_free(row, col, n))
+        void'(add_pulse(row, col, n, 0));
+    end
   endfunction
 
   function void generate_hits(int n);
@@ -125,34 +191,50 @@ class omr_sensor;
     repeat (count) add_cluster(n);
   endfunction
 
-  function void step(int n, ref pixel_change_t changes[$]);
-    pixel_change_t change;
+  // Drives every change up to clock target. Random hits are drawn a crossing
+  // ahead, because their edges may fall in the last two phases before.
+  function void advance(int target, ref pixel_change_t changes[$]);
     changes.delete();
-    if (random_on) generate_hits(n);
-    if (ends.exists(n)) begin
-      foreach (ends[n][i]) begin
-        change.row = ends[n][i] / cols;
-        change.col = ends[n][i] % cols;
-        change.level = 0;
-        level[change.row][change.col] = 0;
+    while (clock < target) begin
+      clock++;
+      if (clock % PHASES == 0 && random_on) generate_hits(floor_div(clock, PHASES) + 1);
+      if (!pending.exists(clock)) continue;
+      foreach (pending[clock][i]) begin
+        pixel_change_t change = pending[clock][i];
+        level[change.row][change.col] = change.level;
+        if (change.level) rises[clock % PHASES]++;
+        else falls[clock % PHASES]++;
         changes.push_back(change);
       end
-      ends.delete(n);
-    end
-    if (starts.exists(n)) begin
-      foreach (starts[n][i]) begin
-        change.row = starts[n][i].pixel / cols;
-        change.col = starts[n][i].pixel % cols;
-        change.level = 1;
-        level[change.row][change.col] = 1;
-        changes.push_back(change);
-        ends[n+starts[n][i].length].push_back(starts[n][i].pixel);
-      end
-      starts.delete(n);
+      pending.delete(clock);
     end
   endfunction
 
+  function void step(int n, ref pixel_change_t changes[$]);
+    advance(PHASES * n + PHASES - 1, changes);
+  endfunction
+
   function bit busy();
-    return starts.num() > 0 || ends.num() > 0;
+    return pending.num() > 0;
+  endfunction
+
+  function string phase_counts(bit rising);
+    string text = "";
+    for (int p = 0; p < PHASES; p++) text = {text, $sformatf("%s%0d", (p == 0) ? "" : " ", rising ? rises[p] : falls[p])};
+    return text;
+  endfunction
+
+  // Every phase has rising and falling edges, and phases 5 and 6 each
+  // hold a quarter of them.
+  function bit phases_covered();
+    int rising = 0;
+    int falling = 0;
+    for (int p = 0; p < PHASES; p++) begin
+      if (rises[p] == 0 || falls[p] == 0) return 0;
+      rising += rises[p];
+      falling += falls[p];
+    end
+    for (int p = SAMPLE_PHASE; p <= SAMPLE_PHASE + 1; p++) if (4 * rises[p] < rising || 4 * falls[p] < falling) return 0;
+    return 1;
   endfunction
 endclass
