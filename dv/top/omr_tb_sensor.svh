@@ -219,8 +219,8 @@ class omr_sensor;
   endfunction
 
   function string phase_counts(bit rising);
-    string text = "";
-    for (int p = 0; p < PHASES; p++) text = {text, $sformatf("%s%0d", (p == 0) ? "" : " ", rising ? rises[p] : falls[p])};
+    string text = $sformatf("%0d", rising ? rises[0] : falls[0]);
+    for (int p = 1; p < PHASES; p++) text = {text, $sformatf(" %0d", rising ? rises[p] : falls[p])};
     return text;
   endfunction
 
