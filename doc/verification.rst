@@ -33,6 +33,47 @@ The scoreboard checks, in every top-level test:
   it where the model forbids it
 - the outcomes left open by those bounds stay within the limits below
 
+Front end and sampling
+~~~~~~~~~~~~~~~~~~~~~~
+
+The discriminator inputs are asynchronous, and the chip samples them on the
+rising clock edge that ends phase 5 of each crossing. The sensor model makes
+every change on a falling clock edge, in the middle of a clock, so no change
+falls inside the setup or hold window of a flop. An edge meant for crossing
+``n`` goes into one of the eight clocks from phase 6 of crossing ``n-1`` to
+phase 5 of ``n``, the clocks first sampled in ``n``. About a third of the edges
+go into phase 5, just before the sampling edge, a third into phase 6, just
+after the one before it, and the rest are spread over all eight clocks.
+Rising and falling edges are drawn on their own from the bench's seeded random
+source, so a pulse of ``T`` samples stays high for ``8T - 7`` to ``8T + 7``
+clocks. About one cluster in five also gets a pulse beside its seed pixel that
+rises and falls between two sampling edges. Such a pulse must leave no trace,
+neither a leading edge nor a ToT, a hit-OR or a loss.
+
+Directed tests place a hit by the crossing of its leading edge and its ToT in
+samples, and the sensor draws the phases of both edges, so every top-level
+test runs with random phases. A pulse placed in the crossing already running
+can only take the clocks still to come, and random clusters are drawn a
+crossing ahead for that reason. The sensor counts its own clocks, and the
+count stands still while the chip is in reset, so the changes due in the reset
+are driven in phase 0 of crossing 0.
+
+The model does not take its edges from the crossings the stimulus meant. On
+the falling edge of phase 5 the bench reads its own discriminator pins, after
+the change of that clock, which gives the level the sampling edge takes. Every
+pixel whose level differs from its previous sample goes to the model as a
+leading or trailing edge of that crossing, and the hit-OR expectation is built
+from the same samples. A reset clears the samples and crossing 0 takes none,
+so a pulse held high through the release has its leading edge in crossing 1.
+
+Every test prints the edges driven in each phase and the pulses without a
+sample in its summary. ``top_main`` fails unless rising and falling edges were
+driven in every phase, with at least a quarter of each in phase 5 and in phase
+6, and unless a pulse without a sample fell in a crossing whose hits were
+judged or in the crossing after one. A chip that sampled at the end of the
+crossing would see such a pulse across phases 7 and 0 in the crossing before,
+and the event of that crossing would carry it as an unexpected hit.
+
 Lost-hit flag
 ~~~~~~~~~~~~~
 
