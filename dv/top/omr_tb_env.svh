@@ -1009,8 +1009,8 @@ class omr_env;
              model.hits_in_triggered, model.hits_lost_in_triggered, model.lost_certain, model.lost_maybe, model.event_latency_max);
     $display("summary: %0d readbacks, %0d status blocks, %0d markers, %0d sensor clusters, %0d trigger frames, %0d frames dropped by the decoder model",
              readbacks_seen, status_seen, markers_seen, sensor.clusters, model.frames_triggered, decoder.cmd_invalid);
-    $display("summary: sensor edges in phases 0 to 7, rising %s, falling %s, %0d pulses without a sample, %0d of them in or after a judged crossing",
-             sensor.phase_counts(1), sensor.phase_counts(0), sensor.no_sample_pulses, no_sample_judged);
+    $display("summary: sensor edges in phases 0 to 7, rising %s, falling %s, %0d pulses without a sample, %0d of them in or after a judged crossing, %0d dips without a sample",
+             sensor.phase_counts(1), sensor.phase_counts(0), sensor.no_sample_pulses, no_sample_judged, sensor.dips);
 
     // UNCERTAIN OUTCOMES
     // A hit whose entry may or may not have found room, an empty flag the tag

@@ -21,6 +21,7 @@ class omr_sensor;
   real walk_probability;
   int walk_tot;
   real no_sample_probability;  // per cluster, a pulse beside it that covers no sampling edge
+  real dip_probability;  // per seed pulse, a low time that covers no sampling edge
   int instant_percent;  // edges placed next to a sampling edge, half before and half after
   bit random_on;
   int row_low;  // random hits are placed in these pixel rows and columns
@@ -39,6 +40,7 @@ class omr_sensor;
   int rises[PHASES];
   int falls[PHASES];
   int no_sample_pulses;
+  int dips;
   int no_sample_at[int][$];  // pixels of those pulses, by crossing
 
   function new(int pixel_rows, int pixel_cols);
@@ -52,6 +54,7 @@ class omr_sensor;
     walk_probability = 0.5;
     walk_tot = 2;
     no_sample_probability = 0.2;
+    dip_probability = 0.2;
     instant_percent = 60;
     row_low = 0;
     row_high = rows - 1;
@@ -91,8 +94,9 @@ class omr_sensor;
 
   // A pulse of length samples with its leading edge sampled in crossing
   // start. Length 0 places both edges between two sampling edges, so the
-  // chip must not see the pulse at all.
-  function bit add_pulse(int row, int col, int start, int length);
+  // chip must not see the pulse at all. A dip drops the level between two
+  // sampling edges inside the pulse, which must not end it.
+  function bit add_pulse(int row, int col, int start, int length, bit dip = 0);
     int index;
     int rise;
     int fall;
@@ -125,6 +129,13 @@ class omr_sensor;
       fall = edge_clock(start + length, rise + 1);
       last_high[index] = start + length - 1;
       pulses++;
+      if (dip && length >= 2) begin
+        int low_at = PHASES * urand_between(start + 1, start + length - 1) - 2;
+        int high_at = urand_between(low_at + 1, low_at + 7);
+        schedule(low_at + int'(urand(high_at - low_at)), index, 0);
+        schedule(high_at, index, 1);
+        dips++;
+      end
     end
     schedule(rise, index, 1);
     schedule(fall, index, 0);
@@ -174,7 +185,7 @@ class omr_sensor;
       int tot = (i == 0) ? seed_tot() : 1 + int'(urand(4)) + int'(urand(4));
       int start = n;
       if (i > 0 && tot <= walk_tot && urand_real() < walk_probability) start = n + 1;
-      if (add_pulse(pixel_row[i], pixel_col[i], start, tot)) cluster_pixels++;
+      if (add_pulse(pixel_row[i], pixel_col[i], start, tot, i == 0 && urand_real() < dip_probability)) cluster_pixels++;
     end
     if (urand_real() < no_sample_probability) begin
       int direction = int'(urand(4));
