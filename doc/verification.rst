@@ -48,7 +48,9 @@ Rising and falling edges are drawn on their own from the bench's seeded random
 source, so a pulse of ``T`` samples stays high for ``8T - 7`` to ``8T + 7``
 clocks. About one cluster in five also gets a pulse beside its seed pixel that
 rises and falls between two sampling edges. Such a pulse must leave no trace,
-neither a leading edge nor a ToT, a hit-OR or a loss.
+neither a leading edge nor a ToT, a hit-OR or a loss. In the same share of
+clusters the seed pulse drops low between two sampling edges, which must not
+end it.
 
 Directed tests place a hit by the crossing of its leading edge and its ToT in
 samples, and the sensor draws the phases of both edges, so every top-level
@@ -65,6 +67,8 @@ pixel whose level differs from its previous sample goes to the model as a
 leading or trailing edge of that crossing, and the hit-OR expectation is built
 from the same samples. A reset clears the samples and crossing 0 takes none,
 so a pulse held high through the release has its leading edge in crossing 1.
+``top_reset`` holds a few pulses high through each of its resets, triggers
+crossings 0 to 2 after it and requires those pulses in the event of crossing 1.
 
 Every test prints the edges driven in each phase and the pulses without a
 sample in its summary. ``top_main`` fails unless rising and falling edges were
@@ -73,6 +77,12 @@ driven in every phase, with at least a quarter of each in phase 5 and in phase
 judged or in the crossing after one. A chip that sampled at the end of the
 crossing would see such a pulse across phases 7 and 0 in the crossing before,
 and the event of that crossing would carry it as an unexpected hit.
+
+Against the RTL with the phase-5 sampler we ran on seed 1 every top-level test
+of the 8 x 8 build (26 tests) and ``top_params_low``, and all passed. Against
+the RTL before it, which samples at the end of phase 7, ``top_main`` failed
+with 220 errors (wrong ToT and missing hits). ``top_seu``, ``top_params_high``
+and the tests at 192 x 224 were not run with random phases.
 
 Lost-hit flag
 ~~~~~~~~~~~~~
