@@ -79,10 +79,14 @@ crossing would see such a pulse across phases 7 and 0 in the crossing before,
 and the event of that crossing would carry it as an unexpected hit.
 
 Against the RTL with the phase-5 sampler we ran on seed 1 every top-level test
-of the 8 x 8 build (26 tests) and ``top_params_low``, and all passed. Against
-the RTL before it, which samples at the end of phase 7, ``top_main`` failed
-with 220 errors (wrong ToT and missing hits). ``top_seu``, ``top_params_high``
-and the tests at 192 x 224 were not run with random phases.
+of the 8 x 8 build except ``top_seu`` (25 tests) and ``top_params_low``, and
+all passed. The dips and the held pulses of ``top_reset`` came later, and with
+them ``top_main``, ``top_dr2``, ``top_lf1``, ``top_calib``, ``top_reset``,
+``top_expiry`` and ``top_params_low`` were run again and passed. Against the
+RTL before the sampler, which samples at the end of phase 7, ``top_main``
+failed with 220 errors (wrong ToT and missing hits). ``top_seu``,
+``top_params_high`` and the tests at 192 x 224 were not run with random
+phases.
 
 Lost-hit flag
 ~~~~~~~~~~~~~
