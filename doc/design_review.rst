@@ -8,7 +8,10 @@ was reviewed the same way before its RTL, by a reviewer who saw the
 requirements, the specification and the plan, and added cases R3-1 to R3-10.
 The lost-hit flag was reviewed before its RTL by a reviewer who had no part in
 it and read the requirements, the plan and the specification, which added cases
-LF-1 to LF-5.
+LF-1 to LF-5. The two-stage discriminator sampler, the token hand-over that
+takes a token only while none is held, and the port budgets taken from where
+the launching flops sit were reviewed before their RTL by one reviewer who
+read the requirements and the plan, which added cases SB-1 to SB-3.
 Faults found later, during design and test, are added as D rows. Each row gives
 the failing case, its severity, the fix now in the design and the test or run
 that covers it. A named test runs in ``make test``, and a named run is one of
@@ -38,8 +41,10 @@ covers.
        entry takes tag T after it passed token T.
      - ``omr_core_readout`` assertion ``a_no_match_after_token`` in every test
        that builds the matrix, ``column`` and ``formal_sva_column_head`` (no
-       token before ``TOKEN_DELAY``), ``top_dr1`` (hits in the top core row, a
-       trigger in every crossing, failing its open-outcome limits)
+       token before ``TOKEN_DELAY``), ``top_dr1`` (hits in the top core row in
+       bursts, a trigger in every crossing), ``top_dr1_tags_dry`` (the same
+       storm unbroken, with the output behind and the tag pool dry, failing
+       its open-outcome limits and listed in the known issues)
    * - DR-2
      - A large hit at crossing t and a small one beside it at t+1. The small
        hit ends first, while the large hit's ToT is not yet written, so a rule
@@ -100,8 +105,9 @@ covers.
      - Run entries (first L1ID, first BCID, count) with every expanded event
        flagged. ECR and BCR close the open run.
      - ``trigger_manager`` (ECR and BCR with the FIFO full, all tags in
-       flight), ``top_dr8`` and ``top_ecr_tags`` (both failing their
-       open-outcome limits)
+       flight), ``top_dr8`` and ``top_ecr_tags``, ``top_ecr_tags_flood`` (ECR
+       with every tag in flight under random hits that fill regions, failing
+       its open-outcome limits and listed in the known issues)
    * - DR-9
      - An upset in a column-head pointer skips a token, or a triggered entry
        sticks at counting. The event builder waits forever and every later
@@ -341,3 +347,51 @@ covers.
        specification states it.
      - No test or run. The case is accepted and stated in the specification
        (section Lost-hit flag) and in the known issues.
+   * - SB-1
+     - One constraint file serves both corners. A minimum input delay written
+       as the core's measured insertion delay (about 550 ps at the slow
+       corner) hides about 200 ps of hold violation on every neighbour input
+       at the fast corner, and a figure taken from a run changes the layout
+       key of the core and of every level above it.
+     - timing, hold missed in silicon
+     - Port delays are relative to the unit's own clock at one leaf flop
+       (``-reference_pin``), and the minimum input delay is the clock-to-output
+       time less a skew allowance of 200 ps for the matrix chain and 100 ps
+       for the periphery's macros. The constraint text no longer changes from
+       run to run.
+     - OpenSTA on a synthesized ``omr_loss_sum`` with an inserted test clock
+       tree at both corners: the hold slack of its inputs stays within 1 ps
+       when the tree's insertion grows from 171 to 299 ps. The ``make pnr``
+       runs of the core and the matrix with hold met at the fast corner and
+       the hold buffers counted before and after have not run on this RTL
+       (known issues).
+   * - SB-2
+     - The cores sit at their pitch with 10 um channels, so the matrix has
+       almost no sites for hold buffers on core-to-core nets, and ``make pnr``
+       never joins the matrix and the periphery, so nothing times or repairs
+       the column interface, the broadcast into the edge stations or the
+       returns of hit-OR, loss and configuration.
+     - timing, untimed interface
+     - The core closes hold on its neighbour ports itself inside the skew
+       window. Every signal between matrix and periphery leaves a register and
+       enters one, with the periphery's broadcast register taking one of the
+       eight broadcast stages and return registers added for the loss bit, the
+       corrections and the configuration response. The README says that the
+       boundary is timed by budget and never joined.
+     - The boundary table of the specification (section Column interface),
+       from a reading of the RTL, not a machine check. ``top_main``,
+       ``top_lf1``, ``top_regs``, ``top_seu``, ``matrix`` and ``bcast_upset``
+       with the added registers. The ``make pnr`` matrix run has not run on
+       this RTL (known issues).
+   * - SB-3
+     - A token walks all 48 cores of a column for every event, at two clocks
+       per core, which the first latency estimate did not count. Added to a
+       99.9th-percentile queueing wait of 2.8 us it reaches 3.7 to 4.0 us.
+     - latency target at risk
+     - No change. The walk is inside the measured latency, because the link
+       runs take a column delay calibrated on RTL columns. The token change
+       adds a clock only where a token waits behind another at a holding core.
+     - ``make perf`` column calibration and link run on the changed RTL, not
+       run in this landing (known issues). ``column`` and ``column_cores``
+       check the hand-over clock by clock, and the drain proof's progress
+       bound is 10 clocks (``formal_sva_column_drain``, ``make formal``).

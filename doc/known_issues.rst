@@ -38,58 +38,40 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not signed off the core, the matrix or the periphery on
-  the RTL with the lost-hit flag, so its release rule is not met. All nine
-  hardened units of the periphery and the matrix meet the sign-off rule,
-  with recovery and removal timed (table in the performance note, section
-  Layout).
-- The core does not meet timing as a hardened level. After clock-tree
-  synthesis its worst WC setup slack was -680 ps (-587 ps after global
-  routing), on the path from the readout's state register through the read
-  tag input of a pixel region, the region's combinational path to its
-  ``tagged_o`` output and the core's ready logic to ``up_ready_o``. The
-  output budget of 40 % of the period and the 480 ps through the region
-  leave no room for it, while the flat core of ``make synth`` meets setup
-  with +324 ps. The change proposed below touches the RTL, its
-  specification and its tests, so it waits for the next change of the RTL,
-  and the layout with it. The detailed route of this run was stopped at 30 % of its first
-  pass, at a peak of 18.2 GB with four threads, to leave the machine to the
-  CI run. The first run of the core on this RTL stopped in global routing,
-  because the router found no access point for the clock pins of three
-  pixel regions placed off the routing tracks. Macros are now placed on the
-  common track grid, and the second run passed that step.
-- The setup path exists because a core may take the next token in the
-  clock in which it passes its own. For a token word the column stage drives
-  ``up_ready_o`` from ``token_take_o`` of the readout, and passing needs the
-  ``tagged_o`` of every region, which is a combinational compare of
-  ``read_tag_i`` with the tag of each entry. We propose that a core takes a
-  token only while it holds none, so that ``up_ready_o`` depends on flops
-  and the incoming token flag alone. A token that waits behind another at a
-  core is then taken one clock later. The bounds of the specification
-  (section Readout order) still hold, but its rule on passing and taking in
-  one clock and the model of the token holders in the drain proof change.
-- The 8,029 hold buffers of the core serve its own input ports. The 1,274
-  endpoints of the repair are exactly those the data inputs reach without a
-  register, among them 768 pixel configuration flops behind ``core_row_i``,
-  228 broadcast register flops and the 64 ``discriminator_i`` pins of the
-  regions. The budget lets an input arrive 70 ps after the edge, while the
-  clock reached the flops of the core 546 to 720 ps after it at BC, so the
-  path from ``bcast_i[85]`` took 53 buffers. The region models ask at most
-  55 ps of hold of an input, and the reset removal checks met without
-  buffers.
+- ``make pnr`` has not signed off any level on the present RTL and
+  constraints, so its release rule is not met. The sampler, the token
+  hand-over, the boundary registers and the port budgets changed the keys of
+  every unit. On the RTL with the lost-hit flag and the earlier budgets all
+  nine hardened units met the sign-off rule with recovery and removal timed
+  (table in the performance note, section Layout), and those results do not
+  count for this RTL.
+- The core's worst setup path of the last layout (-587 ps at WC after global
+  routing, from the readout's state through a pixel region's combinational
+  ``tagged_o`` to ``up_ready_o``) is gone from the RTL, because a core now
+  takes a token only while it holds none. ``make synth`` of the flat core
+  gives +398 ps at WC, and the path that ends at ``up_ready_o`` from the hold
+  flop has +1,161 ps. The worst path of the core is now the feed-through from
+  ``up_valid_i`` and the token flag of ``up_word_i`` to ``up_ready_o`` (127 ps
+  of logic between the two port budgets), which the matrix times across two
+  cores. The core has not been laid out on this RTL.
+- The last layout of the core took 8,029 hold buffers on its inputs, because
+  the minimum input delay of 70 ps lay inside the core's own insertion delay
+  of 546 to 720 ps. Port delays are now relative to the unit's own clock at a
+  leaf flop, less a skew allowance of 200 ps in the matrix chain and 100 ps
+  in the periphery's macros, and ``discriminator_i`` and the tied row and
+  column inputs are false paths. The hold buffers of a layout on this
+  constraint have not been counted, and the allowance has not been checked
+  against a layout's skew between two cores.
 - The matrix at 8 x 8 cores was not laid out, because the core did not
   finish. The periphery was not laid out, because its last macro finished
   too late in this landing.
-- The first run of the register file was stopped in detailed routing at a
-  peak of 6.2 GB, because three detailed routes and the core's global route
-  left under 3 GB of the machine free.
 - A hardened unit without a reset synchronizer of its own (the pixel region
   and the periphery's macros) times its reset port like a data input, with
-  the same budget of 70 ps minimum and 40 % of the period maximum. The
-  pixel region misses removal at the slow corner by 5 ps on that port (its
+  the same budget as its other inputs. On the earlier budget of 70 ps the
+  pixel region missed removal at the slow corner by 5 ps on that port (its
   worst WC hold), which the sign-off rule, hold at the fast corner, does not
-  cover. The parent times the real path from its synchronizer through the
-  macro's model.
+  cover, and the new budget has not been laid out. The parent times the real
+  path from its synchronizer through the macro's model.
 - ``gate_top`` runs a periphery of two columns synthesized with the settings
   of ``make synth``, because the periphery netlists have 56 columns, and
   ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under
