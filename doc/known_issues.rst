@@ -109,6 +109,10 @@ Design weaknesses
   there can clear or set the flag of one event (specification, section
   Lost-hit flag). The design review accepts this, and no test or run injects
   such an upset.
+- The stage-two enable of the discriminator sampler is one flop per region
+  and not triplicated. An upset of it in the clock before the strobe keeps
+  the previous crossing's sample in the four pixels of that region for one
+  crossing (a lost or a repeated sample). No test injects it.
 
 - One early run of ``top_watchdog``, made while the recovery was being built,
   reported a flush that left words in two columns and a later event holding
@@ -135,6 +139,26 @@ Checks with reduced scope
   outside the scope the test names, so a simulator that honours the scope
   would fail the test. Masking only those checks needs a switch in the RTL's
   assertion macros, which waits for a change of the RTL.
+- The front-end model drives every discriminator change on a falling clock
+  edge, so no edge falls inside the setup and hold window of the sampling
+  edge, and the case that the specification leaves to either crossing is
+  never simulated. The checks that edges came in every phase and that pulses
+  covering no sampling instant were driven run in ``top_main`` only, and such
+  pulses and dips inside a pulse come only from random traffic, not from the
+  directed hits of other tests. Edges due while the chip is in reset are all
+  driven in phase 0 of crossing 0.
+- The core's ``up_ready_o`` for a token word still depends combinationally on
+  ``up_valid_i`` and the token flag of ``up_word_i``, which come from the
+  column stage of the core above. The path crosses two core boundaries and is
+  timed only through the port budgets of the two cores.
+- ``make synth`` times every unit with the skew allowance of the matrix chain
+  and a synchronized reset, because ``syn/synth.sh`` does not pass the
+  per-unit settings of the layout configuration to the timing script. Its
+  setup figures are unaffected, and its hold figures before clock-tree
+  synthesis are not a sign-off figure.
+- ``dv/gate/upset_sites.py`` does not yet know the periphery's broadcast
+  register or the wider triplicated state of the end-of-column FIFO, and no
+  gate-level bench ran in this landing.
 - A write of ``tw_enable`` or ``tw_threshold`` acts on every pair of entries
   still waiting (specification, section Time-walk association). The reference
   model makes each hit such a write may move optional in both events of its
