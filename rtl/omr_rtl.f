@@ -1,4 +1,5 @@
 +incdir+${OMR_ROOT}/rtl/include
+${OMR_ROOT}/rtl/pkg/omr_assert_pkg.sv
 ${OMR_ROOT}/rtl/pkg/omr_pkg.sv
 ${OMR_ROOT}/rtl/pkg/omr_symbols_pkg.sv
 ${OMR_ROOT}/rtl/wrap/omr_tmr_copy.sv

@@ -1,4 +1,5 @@
 +incdir+${OMR_ROOT}/rtl/include
+${OMR_ROOT}/rtl/pkg/omr_assert_pkg.sv
 ${OMR_ROOT}/rtl/pkg/omr_pkg.sv
 ${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
 ${OMR_ROOT}/dv/perf/omr_perf_pkg.sv

@@ -1,3 +1,4 @@
 +incdir+${OMR_ROOT}/rtl/include
+${OMR_ROOT}/rtl/pkg/omr_assert_pkg.sv
 ${OMR_ROOT}/rtl/pkg/omr_pkg.sv
 ${OMR_ROOT}/rtl/matrix/omr_pixel_region.sv
