@@ -74,6 +74,40 @@
     return count;
   endfunction
 
+  // LOSS MASK
+  // A root token dropped alone in slot 0 leaves a beat with no valid word,
+  // which these shape checks must reject. They are masked from the loss to the
+  // end of its flush, and every other check stays on.
+  function automatic void loss_mask_entries(output string names[3], output string scopes[3]);
+    // the root node sends the empty beat out
+    names[0]  = "a_out_shape";
+    scopes[0] = "*.u_periphery.u_merge_tree.g_level[2].g_link[0].g_node.u_node";
+    // the tree passes it on as its root beat
+    names[1]  = "a_root_shape";
+    scopes[1] = "*.u_periphery.u_merge_tree";
+    // the event builder takes it as its root input
+    names[2]  = "a_root_shape";
+    scopes[2] = "*.u_periphery.u_event_builder";
+  endfunction
+
+  function automatic void loss_mask_on();
+    string names[3];
+    string scopes[3];
+    loss_mask_entries(names, scopes);
+    foreach (names[i]) omr_assert_pkg::mask(names[i], scopes[i]);
+  endfunction
+
+  // Each entry must have masked exactly one instance.
+  task automatic loss_mask_off(string label);
+    string names[3];
+    string scopes[3];
+    loss_mask_entries(names, scopes);
+    omr_log::check(omr_assert_pkg::masked_now == 3, $sformatf("%s: %0d checks masked, expected 3", label, omr_assert_pkg::masked_now));
+    foreach (names[i]) omr_assert_pkg::unmask(names[i], scopes[i]);
+    @(posedge clk);
+    omr_log::check(omr_assert_pkg::masked_now == 0, $sformatf("%s: %0d checks still masked", label, omr_assert_pkg::masked_now));
+  endtask
+
   // Drops the next root token with two upsets and waits for the recovery.
   // Without traffic, one event at a time is planted until a root token can be dropped.
   task automatic loss_and_recovery(string label, int limit, bit quiet, output int window_end);
@@ -146,13 +180,11 @@
     // LOSS WITH NO TRIGGER UNTIL THE TIMEOUT
     env.sensor.density = density;
     env.sensor.random_on = 1;
-    // The empty beat left by the loss trips the tree's shape assertion, so the
-    // tree's assertions are off from the loss to the end of the flush.
     seu_loss_alone = 1;
-    $assertoff(0, u_dut.u_periphery.u_merge_tree);
+    loss_mask_on();
     loss_and_recovery("no traffic", 8 * 12 * (env.model.latency_now() + 80), 1, quiet_end);
     wait_crossings(4);
-    $asserton(0, u_dut.u_periphery.u_merge_tree);
+    loss_mask_off("token loss, no traffic");
     seu_loss_alone = 0;
     random_traffic(60, density);
     drain();

@@ -144,7 +144,8 @@
     omr_log::check(watchdog_stalled(), "watchdog: the full event never held back the builder output for a crossing");
     seu_loss_alone = 1;
     env.keep_records = 1;
-    $assertoff(0, u_dut.u_periphery.u_merge_tree);
+    // a token dropped alone in slot 0 breaks the shape checks of the token loss test
+    loss_mask_on();
     seu_site = SEU_LOSS_ROOT;
     seu_taken = 0;
     seu_armed = 1;
@@ -157,7 +158,7 @@
     if (seu_taken) env.upset_losses++;
     recovery_wait(first_flush, 2000, "watchdog, back-pressure", flush);
     wait_crossings(4);
-    $asserton(0, u_dut.u_periphery.u_merge_tree);
+    loss_mask_off("watchdog, back-pressure");
     seu_loss_alone = 0;
     env.keep_records = 0;
     if (flush != null) omr_log::check(flush.stalled, $sformatf("watchdog: the flush launched in clock %0d found the builder output ready", flush.launch));
