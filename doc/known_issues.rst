@@ -128,18 +128,6 @@ Design weaknesses
 Checks with reduced scope
 -------------------------
 
-- ``top_watchdog`` and ``top_token_loss`` switch the merge tree's assertions
-  off around each token loss with ``$assertoff``. Verilator ignores the scope
-  of that call and switches off every assertion and cover of the chip, the
-  readout-timing checks included, so on seed 1 about 30 % of the events of
-  ``top_watchdog`` pass without them (the scoreboard still checks every
-  event). Run with no window at all, ``top_watchdog`` passed, and
-  ``top_token_loss`` failed only the three shape checks the window is meant
-  to mask (the merge node's ``a_out_shape`` and the ``a_root_shape`` of the
-  merge tree and of the event builder). The event builder's check lies
-  outside the scope the test names, so a simulator that honours the scope
-  would fail the test. Masking only those checks needs a switch in the RTL's
-  assertion macros, which waits for a change of the RTL.
 - A write of ``tw_enable`` or ``tw_threshold`` acts on every pair of entries
   still waiting (specification, section Time-walk association). The reference
   model makes each hit such a write may move optional in both events of its

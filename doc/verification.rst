@@ -33,6 +33,16 @@ The scoreboard checks, in every top-level test:
   it where the model forbids it
 - the outcomes left open by those bounds stay within the limits below
 
+The two tests that drop a root token (``top_token_loss`` and the back-pressure
+part of ``top_watchdog``) keep every assertion on except three shape checks. A
+token dropped alone in slot 0 leaves a beat with no valid word, which
+``a_out_shape`` of the root merge node and ``a_root_shape`` of the merge tree
+and of the event builder must reject, so those three are masked by name from
+the loss to the end of its flush. The mask lives in the simulation-only
+package ``omr_assert_pkg``, and the ``assert_mask`` unit test checks that a
+masked check stays quiet while the others still fire. It does not reach the
+checks of a core built as a Verilator library.
+
 Lost-hit flag
 ~~~~~~~~~~~~~
 
