@@ -12,7 +12,8 @@
   /*verilator coverage_off*/ \
   omr_assert_pkg::state_t name``_mask; \
   always @(omr_assert_pkg::generation) \
-    name``_mask = omr_assert_pkg::follow(name``_mask.masked, `"name`", $sformatf("%m")); \
+    name``_mask = omr_assert_pkg::follow(name``_mask.masked, omr_assert_pkg::lookup( \
+        omr_assert_pkg::masks, omr_assert_pkg::expects, `"name`", $sformatf("%m"))); \
   name : assert property (@(posedge clk) disable iff (!(rst_n) || name``_mask.masked) (prop)) \
     else if (name``_mask.expected) omr_assert_pkg::count_failure(`"name`", $sformatf("%m")); \
     else $error("%m: %s failed", `"name`"); \

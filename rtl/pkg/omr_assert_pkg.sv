@@ -24,7 +24,10 @@ package omr_assert_pkg;
   int unsigned expected_failures = 0;
 
   // LIST MATCHING
+  // These are kept out of line, because an inlined function is copied with
+  // its strings into every assertion instance.
   function automatic bit glob(string pattern, string text);
+    /*verilator no_inline_task*/
     int p = 0;
     int t = 0;
     int star = -1;
@@ -50,15 +53,24 @@ package omr_assert_pkg;
   endfunction
 
   function automatic bit listed(const ref entry_t list[$], input string name, input string path);
+    /*verilator no_inline_task*/
     foreach (list[i]) if (list[i].name == name && glob(list[i].scope, path)) return 1;
     return 0;
   endfunction
 
-  // Called by an instance after every change of the lists
-  function automatic state_t follow(bit was_masked, string name, string path);
+  // Called by an instance after every change of the lists. The lists are
+  // passed in, because a function kept out of line must not read package
+  // variables in Verilator.
+  function automatic state_t lookup(const ref entry_t mask_list[$], const ref entry_t expect_list[$],
+                                    input string name, input string path);
+    /*verilator no_inline_task*/
     state_t now;
-    now.masked   = listed(masks, name, path);
-    now.expected = listed(expects, name, path);
+    now.masked   = listed(mask_list, name, path);
+    now.expected = listed(expect_list, name, path);
+    return now;
+  endfunction
+
+  function automatic state_t follow(bit was_masked, state_t now);
     if (now.masked && !was_masked) masked_now++;
     if (was_masked && !now.masked) masked_now--;
     return now;
