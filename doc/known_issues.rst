@@ -127,6 +127,12 @@ Design weaknesses
 Checks with reduced scope
 -------------------------
 
+- The assertion mask of ``omr_assert_pkg`` cannot reach the checks inside a
+  core built as a Verilator library, which has its own copy of the package,
+  so those checks stay on in every top-level test. The unit tests
+  ``bcast_upset``, ``token_upset`` and ``formal_sva_column_head`` still switch
+  assertions off with ``$assertoff``, which Verilator applies to the whole
+  bench.
 - The front-end model drives every discriminator change on a falling clock
   edge, so no edge falls inside the setup and hold window of the sampling
   edge, and the case that the specification leaves to either crossing is
