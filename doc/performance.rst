@@ -512,13 +512,13 @@ and the record coder and the bit packer in the formatter.
      - Flops
      - Area (um^2)
    * - core (``omr_core``)
-     - 83,866
-     - 7,878
-     - 10,506
+     - 83,693
+     - 8,010
+     - 10,556
    * - column without its cores (column head and spine)
-     - 8,652
-     - 2,356
-     - 1,478
+     - 8,435
+     - 2,386
+     - 1,485
    * - broadcast spine
      - 36,866
      - 9,161
@@ -588,11 +588,12 @@ and the record coder and the bit packer in the formatter.
      - 22
      - 12
 
-The core takes 10,506 um^2 of cells against its 400 x 400 um footprint
-(160,000 um^2), which is 6.6 %. The full-chip digital area is 28.39 mm^2:
-28.24 mm^2 for the 2,688 cores, 0.063 mm^2 for the periphery and 0.089 mm^2
+The core takes 10,556 um^2 of cells against its 400 x 400 um footprint
+(160,000 um^2), which is 6.6 %. The full-chip digital area is 28.53 mm^2:
+28.37 mm^2 for the 2,688 cores, 0.063 mm^2 for the periphery and 0.089 mm^2
 for the matrix level (56 columns without cores, the spine and the hit-OR
-chain).
+chain). The core and column figures are from the present RTL and the
+periphery's from the RTL before the registered matrix boundary.
 
 The core, the column, the hit-OR chain and the periphery were synthesized
 again after the lost-hit flag was added. The spine figures are from an
@@ -617,14 +618,18 @@ Timing
      - Setup, WC
      - Setup, BC
      - Hold, BC
+   * - pixel region
+     - 34
+     - 288
+     - -198
    * - core
-     - 324
-     - 430
-     - 1
+     - 383
+     - 459
+     - -199
    * - column without its cores
      - 1,658
      - 1,723
-     - 1
+     - -199
    * - broadcast spine
      - 1,401
      - 1,612
@@ -689,6 +694,19 @@ Timing
      - 1,740
      - 1,759
      - 1
+
+The pixel region, the core and the column were synthesized again on the RTL
+with the discriminator sampler, the token hand-over that takes a token only
+while none is held and the registered matrix boundary, under the port
+budgets relative to a leaf flop. The other rows are from the RTL before
+those changes. The region has 5,115 cells (436 flops), the core 83,693
+(8,010 flops) and the column without its cores 8,435 (2,386 flops). Before
+the clock tree the reference leaf is clocked at the ideal edge, so the hold
+figures of those three rows are the skew allowance of the input budget
+(200 ps less a 30 ps clock-to-output time), which hold repair after the
+clock tree closes. The region's worst setup path is the combinational path
+from ``read_tag_i`` to ``readable_o`` between its two port budgets. In the
+core no path from a region's ``tagged_o`` reaches ``up_ready_o`` any more.
 
 A unit's slack is that of the worst path ending in it. No path fails setup at
 WC, so no RTL was changed for timing. The worst paths of the core, the
@@ -770,7 +788,10 @@ Notes on the set-up:
 - The minimum arrival at a data input is a flop's clock-to-output time at
   the fast corner (30 ps) less a skew allowance, relative to the unit's own
   clock at a leaf flop (the reference pin of the SDC). The allowance is
-  200 ps in the matrix chain and 100 ps in the periphery's macros. The
+  200 ps in the core and the matrix, 100 ps in the periphery's macros and
+  50 ps in the pixel region, whose parent repairs the nets to it. The first
+  run of the region with 200 ps took 843 hold buffers for its 5,115 cells
+  and missed hold and removal at BC by 9 ps and setup at WC by 0.5 ps. The
   earlier budget of 70 ps from the ideal edge lay inside the unit's own
   insertion delay, so hold repair buffered most input bits (8,029 hold
   buffers in the core). The discriminator inputs are asynchronous and the

@@ -22,10 +22,16 @@ export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 # synchronizer of their parent, so the SDC times that port like a data input.
 # OMR_SKEW_ALLOWANCE (ps) is the part of a neighbour's clock arrival that the
 # SDC does not share with the unit, smaller for the periphery's macros.
+# The pixel region's neighbours are flops of the core, whose tree is balanced
+# to the region's clock pins and whose own cells repair hold on the nets
+# between them, so its allowance covers the region's own tree (71 to 87 ps
+# at BC) and the core's last branches. At 200 ps the region took 843 hold
+# buffers for 5,115 cells and still missed hold and removal at BC by 9 ps.
 OMR_MACROS :=
 export OMR_RESET_SYNC := $(if $(filter $(OMR_UNIT),core column matrix periphery),1,0)
-export OMR_SKEW_ALLOWANCE := $(if $(filter $(OMR_UNIT),eoc_fifo merge_node trigger_manager \
-  global_regs event_builder formatter lanes loss_sum),100,200)
+export OMR_SKEW_ALLOWANCE := $(if $(filter $(OMR_UNIT),pixel_region),50,$(if $(filter \
+  $(OMR_UNIT),eoc_fifo merge_node trigger_manager global_regs event_builder formatter lanes \
+  loss_sum),100,200))
 ifeq ($(OMR_UNIT),core)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8
 ifeq ($(OMR_PNR),1)

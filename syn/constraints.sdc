@@ -84,10 +84,11 @@ if { [llength $leaf_pins] > 0 } {
 # parent's skew between the two clock pins. The skew allowance covers that
 # difference, so the minimum input delay is the clock-to-output time less
 # the allowance, and hold on the inputs is closed inside the unit for the
-# whole window. The allowance is 200 ps for the units of the matrix chain,
-# whose leaves spread over 174 ps at BC in the core's last layout run, and
-# 100 ps for the periphery's macros, which sit side by side under one small
-# parent tree (OMR_SKEW_ALLOWANCE, set by the configuration).
+# whole window. The allowance is 200 ps for the core and the matrix, whose
+# leaves spread over 174 ps at BC in the core's last layout run, 100 ps for
+# the periphery's macros, which sit side by side under one small parent tree,
+# and 50 ps for the pixel region, whose parent repairs the nets to it
+# (OMR_SKEW_ALLOWANCE, set by the configuration).
 # The minimum output delay is the same window seen from the sender, so an
 # output may change as early as its receiver assumes and the receiver, not
 # the sender, pays for the skew.
