@@ -22,8 +22,11 @@
     env.source.push_write(REG_WATCHDOG, 16'h2345);
     env.source.push_read(REG_LATENCY);
     env.source.push_read(REG_WATCHDOG);
+    // The write is sent again whenever the command queue runs empty, so a
+    // write is always half sent while the other parts wait to be busy.
     while (!busy && env.crossing < start + 400) begin
       @(posedge bx_clk);
+      if (env.source.commands_sent()) env.source.push_write(REG_WATCHDOG, 16'h2345);
       busy = env.source.current_is_flexible && env.model.expected.size() >= 2 && env.source.slot_frame.num() > 0 && env.link.data_blocks != blocks;
       blocks = env.link.data_blocks;
     end

@@ -6,14 +6,15 @@
   localparam int LOSS_PAIR_WAIT = 160000;  // clocks
 
   // FLUSH MONITOR
-  // The periphery's broadcast gives the launch clock of every flush and
-  // tagged trigger. The bench reads it before the clock edge, so the clock is
-  // the one that the edge ends, and the strobe must fall in phase 7.
+  // The broadcast entering the periphery's output register gives the launch
+  // clock of every flush and tagged trigger. The bench reads it before the
+  // clock edge, so the clock is the one that the edge ends, and the strobe
+  // must fall in phase 7.
   always @(posedge clk) begin
     if (env != null && env.recovery_checks && rst_n && !awaiting_crossing) begin
-      if (u_dut.u_periphery.bcast_o.bx_strobe) omr_log::check(phase == 7, $sformatf("flush monitor: strobe seen in phase %0d", phase));
-      if (u_dut.u_periphery.bcast_o.flush) env.flush_launched(PHASES * env.crossing + phase);
-      if (u_dut.u_periphery.bcast_o.trig_valid) env.trigger_launched(PHASES * env.crossing + phase);
+      if (u_dut.u_periphery.bcast.bx_strobe) omr_log::check(phase == 7, $sformatf("flush monitor: strobe seen in phase %0d", phase));
+      if (u_dut.u_periphery.bcast.flush) env.flush_launched(PHASES * env.crossing + phase);
+      if (u_dut.u_periphery.bcast.trig_valid) env.trigger_launched(PHASES * env.crossing + phase);
       if (u_dut.u_periphery.u_event_builder.evt_valid_o && !u_dut.u_periphery.u_event_builder.evt_ready_i)
         env.output_stalled(PHASES * env.crossing + phase);
     end
