@@ -287,11 +287,14 @@
   endtask
 
   // Large events in two columns at a time back-pressure the tree and fill
-  // the FIFO of the right-hand column, which random traffic rarely does.
-  function automatic void seu_burst(int left, int right, int n);
+  // the FIFO of the right-hand column, which random traffic rarely does. A
+  // second event in the next crossing, on the other region columns, fills the
+  // FIFO of the left-hand column too, because the tree still drains the right
+  // column's records of the first event while the left one delivers the second.
+  function automatic void seu_burst(int left, int right, int n, int first_region_col = 0);
     for (int side = 0; side < 2; side++)
       for (int region_row = 0; region_row < PIXEL_ROWS / 2; region_row++)
-        for (int region_col = 0; region_col < 4; region_col += 2) begin
+        for (int region_col = first_region_col; region_col < 4; region_col += 2) begin
           int row = 2 * region_row + int'(urand(2));
           int col = 8 * (side ? right : left) + 2 * region_col + int'(urand(2));
           void'(hit_at(row, col, n, urand_between(2, 9)));
@@ -303,7 +306,10 @@
     while (seu_walking) begin
       int n = env.crossing + 10;
       while (!trigger_at(n) && n < env.crossing + 40) n++;
-      if (n < env.crossing + 40) seu_burst(pair % 4, 7 - pair % 4, n);
+      if (n < env.crossing + 40) begin
+        seu_burst(pair % 4, 7 - pair % 4, n);
+        if (trigger_at(n + 1)) seu_burst(pair % 4, 7 - pair % 4, n + 1, 1);
+      end
       pair++;
       wait_crossings(150);
     end
