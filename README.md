@@ -27,12 +27,15 @@ The design is SystemVerilog for a 320 MHz readout clock on ASAP7, with the
 - Trigger and tag manager with a 9-bit stamp, 16-bit BCID, consecutive L1IDs,
   a pool of up to 64 tags, flagged empty events when tags run out, run entries
   when the event-order FIFO fills, and an expiry sweep on latency changes.
+- A two-stage sampler on every asynchronous discriminator input, which takes
+  the pixel at one edge of each crossing (the end of phase 5) and alone feeds
+  the regions and the hit-OR.
 - Pixel regions with leading-edge detection without dead time, 4-bit ToT with
   overflow and truncation, a 4- to 16-entry latency buffer, time-walk
   association, trigger match and expiry.
-- Core readout in region order behind a per-tag end token, a skid-buffered
-  column bus per core, end-of-column FIFOs and a two-records-per-clock merge
-  tree.
+- Core readout in region order behind a per-tag end token, which a core
+  takes only while it holds none, a skid-buffered column bus per core,
+  end-of-column FIFOs and a two-records-per-clock merge tree.
 - A lost-hit flag in the event header on every event that may miss a hit
   because a leading edge found its region buffer full, carried from the
   regions on the hit-OR chain to a ring of 512 crossing bits in the trigger
@@ -117,23 +120,26 @@ share one build.
 
 Every figure below was measured by `make perf`, in the run named in its row.
 Segments started by hand used the plusargs of `make perf` and were merged by
-its merge script. The RTL column says whether a run was made on the RTL before
-or with the lost-hit flag. The conditions and limits of every run are given in
-the performance note.
+its merge script. The RTL column says on which RTL a run was made: before the
+lost-hit flag, with the flag (before the discriminator sampler, the token
+hand-over that takes a token only while none is held and the registered
+matrix boundary), or the present RTL. Figures from an earlier RTL are kept
+until their runs are repeated. The conditions and limits of every run are
+given in the performance note.
 
 | Target | Measured | Make target and run | RTL | Verdict |
 |---|---|---|---|---|
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0035 % in the region model of the full matrix (111 of 3,208,544 hits, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `design` | none, a model | met |
-| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0066 % on the chip at 8 x 8 cores (5 of 76,199 hits, 20,000 triggers in ten segments) | `make perf`, `tb_perf_top` run `design_8x8`, started by hand with its plusargs | with the flag | met |
+| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0066 % on the chip at 8 x 8 cores (5 of 76,199 hits, 20,000 triggers in ten segments) | `make perf`, `tb_perf_top` run `design_8x8`, started by hand with its plusargs | with the flag, before the sampler | met |
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0015 % on the chip at 48 x 2 cores (1 of 67,732 hits, 12,000 triggers, counts of six segments summed) | `make perf`, `tb_perf_top` run `design_48x2`, seeds 5 and 6 started by hand | before the flag (seeds 1 to 4 on an earlier RTL than seeds 5 and 6) | missed, too few triggers |
-| Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each, seeds 2, 3 and 4) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | with the flag | met |
-| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
-| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks calibrated on 48-core RTL columns before the flag) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2) | `make perf`, `tb_perf_link` run `raised`, started by hand with a column delay of 126 clocks | with the flag (calibration before the flag) | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag | missed |
+| Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each, seeds 2, 3 and 4) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | with the flag, before the sampler | met |
+| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
+| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks calibrated on 48-core RTL columns before the flag) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2) | `make perf`, `tb_perf_link` run `raised`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag, before the sampler | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag, before the sampler | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 8 of 17,879 hits lost to region overflow, every event missing a hit among the 7 of 300 flagged, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 66.0 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28` | with the flag | nothing lost after the regions, met; region overflow, missed as above |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 8 of 17,879 hits lost to region overflow, every event missing a hit among the 7 of 300 flagged, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 66.0 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28` | with the flag, before the sampler | nothing lost after the regions, met; region overflow, missed as above |
 
 A hit lost to region overflow counts as lost even when its event carries the
 lost-hit flag, because the flag is not a truncation. The 1.5x target therefore
@@ -147,18 +153,19 @@ seeds, which are merged into one figure.
 point hit, and all 44 cover points (goal 90 %, 90 % and all). The 192 x 224
 matrix is reached by a short run of four triggers in `make test`.
 
-`make synth` met setup at 320 MHz at both corners for every unit it covers
-(worst slack +324 ps in the core at the slow corner, with the lost-hit flag).
-A core is 83,866 cells, 6.6 % of its 400 x 400 um footprint, and hold at the
-fast corner fails by 19 ps into the block-FIFO macro before clock-tree
-synthesis.
+`make synth` met setup at 320 MHz at both corners for every unit it covers.
+On the present RTL it was run for the pixel region, the core and the column
+(worst slack +34 ps in the pixel region and +383 ps in the core at the slow
+corner), and the other units are from the RTL with the lost-hit flag. A core
+is 83,693 cells, 6.6 % of its 400 x 400 um footprint.
 
-On the RTL with the lost-hit flag, `make pnr` has laid out all nine of its
-macros, each with every net routed, no DRC violation, no
-negative setup or recovery slack at the slow corner and no negative hold or
-removal slack at the fast corner (table in the performance note, section
-Layout). The core does not meet setup as a hardened level (-587 ps after
-global routing, through a pixel region's combinational path to the core's
-`up_ready_o`), and the matrix and the periphery have not been laid out.
+`make pnr` has not signed off any level of the present RTL. On the RTL with
+the lost-hit flag and the earlier port budgets it laid out all nine of its
+macros within the sign-off rule (table in the performance note, section
+Layout), but the sampler, the token hand-over, the registered matrix
+boundary and the new port budgets changed every key, so those runs no longer
+count. The core's failing path of that layout, through a pixel region's
+combinational `tagged_o` to `up_ready_o`, is gone from the RTL. The core, the
+matrix and the periphery have not been laid out on it.
 The block is therefore not yet a release. Known issues, including
 everything not yet built or measured, are listed in the Known issues document.
