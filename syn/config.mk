@@ -125,6 +125,10 @@ export GLOBAL_PLACEMENT_ARGS = -init_density_penalty 0.001
 endif
 
 # TIMING REPAIR
+# Hold and removal are repaired with 20 ps to spare, because the parasitics
+# of the detailed route moved the repaired paths of the pixel region by up to
+# 4 ps at BC after a repair with no margin.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(OMR_ROOT)/syn/cts_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(OMR_ROOT)/syn/repair_buffers.tcl
 export POST_FINAL_REPORT_TCL = $(OMR_ROOT)/syn/signoff_report.tcl
