@@ -791,7 +791,10 @@ Notes on the set-up:
   200 ps in the core and the matrix, 100 ps in the periphery's macros and
   50 ps in the pixel region, whose parent repairs the nets to it. The first
   run of the region with 200 ps took 843 hold buffers for its 5,115 cells
-  and missed hold and removal at BC by 9 ps and setup at WC by 0.5 ps. The
+  and missed hold and removal at BC by 9 ps and setup at WC by 0.5 ps. With
+  50 ps it took 55 hold buffers and met setup with +10 ps, but the detailed
+  route left hold and removal at BC 4 ps short of the repair, so hold is now
+  repaired with 20 ps to spare (``HOLD_SLACK_MARGIN``). The
   earlier budget of 70 ps from the ideal edge lay inside the unit's own
   insertion delay, so hold repair buffered most input bits (8,029 hold
   buffers in the core). The discriminator inputs are asynchronous and the
