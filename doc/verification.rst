@@ -335,6 +335,13 @@ should stay below 2 % with or without pressure. Hits across a latency
 write are not limited, because the specification lets every one of them be
 missing.
 
+On the present RTL (two-stage sampler, take-while-free hand-over, registered
+matrix boundary, assertion mask) ``.ci/run`` passed 72 of the 74 tests of
+``make test``. The two that failed are ``top_dr1_tags_dry`` and
+``top_ecr_tags_flood``, which exceed their open-outcome limits and are listed
+in the known issues with their figures. The table below is from the RTL
+before those changes and was not taken again.
+
 We ran every top-level test of ``make test`` once on seed 1 with
 ``scripts/run_test.sh``, the runner of ``make test``, without coverage, against
 the RTL and the model described above. All 29 passed, and no flag or hit

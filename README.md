@@ -73,10 +73,10 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
-lane beside it. On a clean clone with an empty HOME it took 16 minutes (976 s)
-on an eight-core machine that three small layout runs and a statistics run
-shared, and 17 minutes (992 s) on the same machine idle, before the
-readout-timing assertions were added. Every target runs even after another
+lane beside it. On a clean clone with an empty HOME it took 25 minutes
+(1,498 s) on an eight-core machine that a layout run of two units with six
+threads shared, with `make test` the longest lane at 1,495 s. It was not
+timed on an idle machine with the present tests. Every target runs even after another
 has failed, and the run fails if any of them did. `make perf` installs SciPy
 from PyPI for the loss model.
 
