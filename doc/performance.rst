@@ -373,6 +373,21 @@ came up to 2 clocks later than the link model, within the delay the
 full-size link runs already use. The figure in the table sums their counts
 with those of seeds 1 to 4.
 
+On the present RTL (the two-stage sampler, the take-while-free token
+hand-over and the registered matrix boundary) the 48 x 2 chip was run at the
+design point by ``make perf`` (section ``top``, ``PERF_TOP_SIZES=48x2``,
+``PERF_TOP_SEGMENTS_48x2=3``, ``PERF_TOP_TRIGGERS_48x2=6000``) in three
+segments of 2,000 triggers with seeds 1 to 3, side by side, merged by its
+merge script. It lost 1 of 33,654 hits of triggered crossings (0.0030 %, a
+tagged event, none drain-busy, none after the regions), decoded every event
+with no extra hit, wrong ToT or failed assertion, and flagged the one event
+that missed a hit. Its payload was 4.60 % and its latency p50, p999 and
+largest 625, 750 and 750 ns. Of the 12,000 tokens of the 48-core columns, 9
+came later than the link model's delay of 120 clocks, the latest by 5, so
+the full-size link runs need a column delay of 125 clocks on this RTL,
+against the 126 of the earlier calibration. The 6,000 triggers are below the
+20,000 of the target, so the inefficiency figure of this size stays missed.
+
 The RTL chip with the lost-hit flag was run at 1.5 times the rate by
 ``make perf`` (section ``top``, ``PERF_TOP_SEGMENTS_raised=10``) in ten
 segments of 2,000 triggers with seeds 1 to 10, merged with its merge script.
