@@ -391,7 +391,9 @@ covers.
      - No change. The walk is inside the measured latency, because the link
        runs take a column delay calibrated on RTL columns. The token change
        adds a clock only where a token waits behind another at a holding core.
-     - ``make perf`` column calibration and link run on the changed RTL, not
-       run in this landing (known issues). ``column`` and ``column_cores``
+     - ``make perf`` column calibration on the changed RTL (``design_48x2``,
+       6,000 triggers): 9 of 12,000 tokens of the 48-core columns came later
+       than the link model's 120 clocks, the latest by 5, so the link runs
+       need 125 clocks against 126 before (performance note). ``column`` and ``column_cores``
        check the hand-over clock by clock, and the drain proof's progress
        bound is 10 clocks (``formal_sva_column_drain``, ``make formal``).
