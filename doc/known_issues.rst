@@ -38,8 +38,9 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not signed off any level on the present RTL and
-  constraints, so its release rule is not met. The sampler, the token
+- ``make pnr`` has signed off only the pixel region on the present RTL and
+  constraints, so its release rule is not met. The core, the matrix, the
+  periphery and the periphery's macros have not finished a run on it. The sampler, the token
   hand-over, the boundary registers and the port budgets changed the keys of
   every unit. On the RTL with the lost-hit flag and the earlier budgets all
   nine hardened units met the sign-off rule with recovery and removal timed

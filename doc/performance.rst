@@ -850,13 +850,65 @@ Notes on the set-up:
 Results
 ^^^^^^^
 
-The table is the output of ``python3 scripts/pnr_report.py --rst`` for the
-units whose runs had finished on the RTL with the lost-hit flag, under the
-keys of this checkout. Slacks are in ps, with the total negative slack in
-parentheses. Cells count every standard cell of the unit's own level, hold
-buffers included, and run time is the sum of the stage logs. The sign-off
-rule is every net routed, no DRC violation, no negative setup or recovery
-slack at WC and no negative hold or removal slack at BC.
+On the present RTL and constraints only the pixel region has finished. Its
+third run (allowance 50 ps, hold margin 20 ps) meets the sign-off rule with
+105 hold buffers. The table below is the output of
+``python3 scripts/pnr_report.py --rst`` for it. The core, the matrix, the
+periphery and the periphery's macros had not finished when this landing
+closed, and the core run had reached global placement.
+
+.. list-table:: Layout results of ``make pnr`` on the present RTL
+   :header-rows: 1
+
+   * - unit
+     - key
+     - cells
+     - hold buffers
+     - macros
+     - area um2
+     - util %
+     - routed
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - min
+     - GB
+     - sign-off
+   * - pixel_region
+     - e7605be10223308c
+     - 5,864
+     - 105
+     - 0
+     - 684
+     - 42.6
+     - 5,501 of 5,501
+     - 0
+     - 5 (0)
+     - 67 (0)
+     - 285 (0)
+     - 19 (0)
+     - 1101 (0)
+     - 87 (0)
+     - 1450 (0)
+     - 21 (0)
+     - 24
+     - 3.3
+     - PASS
+
+The second table is the same report for the units whose runs had finished on
+the RTL with the lost-hit flag and the earlier budgets. Their keys no longer
+match the checkout, so they do not count for the present RTL. Slacks are in
+ps, with the total negative slack in parentheses. Cells count every standard
+cell of the unit's own level, hold buffers included, and run time is the sum
+of the stage logs. The sign-off rule is every net routed, no DRC violation, no
+negative setup or recovery slack at WC and no negative hold or removal slack
+at BC.
 
 .. list-table:: Layout results of ``make pnr``
    :header-rows: 1

@@ -74,8 +74,8 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
 lane beside it. On a clean clone with an empty HOME it took 25 minutes
-(1,498 s) on an eight-core machine that a layout run of two units with six
-threads shared, with `make test` the longest lane at 1,495 s. It was not
+(1,498 s) on an eight-core machine that layout runs of up to four units
+with ten threads shared, with `make test` the longest lane at 1,495 s. It was not
 timed on an idle machine with the present tests. Every target runs even after another
 has failed, and the run fails if any of them did. `make perf` installs SciPy
 from PyPI for the loss model.
@@ -159,7 +159,8 @@ On the present RTL it was run for the pixel region, the core and the column
 corner), and the other units are from the RTL with the lost-hit flag. A core
 is 83,693 cells, 6.6 % of its 400 x 400 um footprint.
 
-`make pnr` has not signed off any level of the present RTL. On the RTL with
+`make pnr` has signed off only the pixel region of the present RTL (table
+in the performance note, section Layout). On the RTL with
 the lost-hit flag and the earlier port budgets it laid out all nine of its
 macros within the sign-off rule (table in the performance note, section
 Layout), but the sampler, the token hand-over, the registered matrix
