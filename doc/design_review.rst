@@ -394,6 +394,8 @@ covers.
      - ``make perf`` column calibration on the changed RTL (``design_48x2``,
        6,000 triggers): 9 of 12,000 tokens of the 48-core columns came later
        than the link model's 120 clocks, the latest by 5, so the link runs
-       need 125 clocks against 126 before (performance note). ``column`` and ``column_cores``
+       need 125 clocks against 126 before, and the full-size link run at
+       that delay gave 3,225 ns at the 99.9th percentile, as before
+       (performance note). ``column`` and ``column_cores``
        check the hand-over clock by clock, and the drain proof's progress
        bound is 10 clocks (``formal_sva_column_drain``, ``make formal``).

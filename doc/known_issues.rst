@@ -211,7 +211,3 @@ Checks with reduced scope
 - The region targets have no cross-check on the RTL chip at 192 x 224 at the
   design point. ``make perf`` runs that size only on one lane at 1.5 times
   the rate.
-- The full-size link runs with the lost-hit flag used the column delay of
-  126 clocks from the calibration on 48-core RTL columns before the flag.
-  The flag carries the loss bit through the column, and the 48 x 2 chip runs
-  that set the delay were not run again, so the calibration was not repeated.

@@ -388,6 +388,17 @@ the full-size link runs need a column delay of 125 clocks on this RTL,
 against the 126 of the earlier calibration. The 6,000 triggers are below the
 20,000 of the target, so the inefficiency figure of this size stays missed.
 
+The ``link`` section of ``make perf`` was then run with
+``PERF_TOP_SIZES=48x2`` on the same RTL, which took the column delay of 125
+clocks from those segments. The link model repeated the three segments with
+the chip's latency (625, 750 and 750 ns) and a payload of 4.63 % against the
+chip's 4.60 %. The full-size periphery at the design point (seed 1, 20,000
+triggers) gave a payload of 45.8 % with no truncated event and a
+99.9th-percentile latency of 3,225 ns, and at 1.5 times the rate (seed 2,
+20,000 triggers) every event complete, none without a tag or truncated, at a
+payload of 67.2 %. They equal the figures of the earlier runs at 126 clocks, so the
+token hand-over changed no figure of the link.
+
 The RTL chip with the lost-hit flag was run at 1.5 times the rate by
 ``make perf`` (section ``top``, ``PERF_TOP_SEGMENTS_raised=10``) in ten
 segments of 2,000 triggers with seeds 1 to 10, merged with its merge script.

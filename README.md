@@ -133,9 +133,9 @@ given in the performance note.
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0066 % on the chip at 8 x 8 cores (5 of 76,199 hits, 20,000 triggers in ten segments) | `make perf`, `tb_perf_top` run `design_8x8`, started by hand with its plusargs | with the flag, before the sampler | met |
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0030 % on the chip at 48 x 2 cores (1 of 33,654 hits, 6,000 triggers in three segments, seeds 1 to 3) | `make perf`, `tb_perf_top` run `design_48x2` with `PERF_TOP_SIZES=48x2`, `PERF_TOP_SEGMENTS_48x2=3` and `PERF_TOP_TRIGGERS_48x2=6000` | present RTL | missed, too few triggers |
 | Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each, seeds 2, 3 and 4) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | with the flag, before the sampler | met |
-| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
-| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks calibrated on 48-core RTL columns before the flag) | `make perf`, `tb_perf_link` run `design`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2) | `make perf`, `tb_perf_link` run `raised`, started by hand with a column delay of 126 clocks | with the flag, before the sampler (calibration before the flag) | met |
+| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design` of section `link`, column delay of 125 clocks calibrated on the 48 x 2 segments of this RTL | present RTL | met |
+| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 125 clocks) | `make perf`, `tb_perf_link` run `design` of section `link`, as above | present RTL | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2, column delay of 125 clocks) | `make perf`, `tb_perf_link` run `raised` of section `link`, as above | present RTL | met |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag, before the sampler | met |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag, before the sampler | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
