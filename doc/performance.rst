@@ -242,9 +242,9 @@ Results
      - pass
    * - inefficiency on the RTL chip, 48 x 2 cores
      - below 0.1 %, 20,000 triggers
-     - 0.0015 % (1 of 67,732 hits)
-     - ``omr_top``, 12,000 triggers in six segments, seeds 1 to 4 from the
-       earlier landing and 5 and 6 from this one, counts summed
+     - 0.0030 % (1 of 33,654 hits)
+     - ``omr_top`` on the present RTL, 6,000 triggers in three segments
+       (seeds 1 to 3)
      - miss, too few triggers
    * - region overflow at 2.5 x
      - within 25 % of the model
@@ -264,20 +264,20 @@ Results
    * - payload at the design point
      - at most 75 %, no truncation
      - 45.8 %, no truncated event
-     - periphery with the lost-hit flag, 20,000 triggers, seed 1, column
-       delay 126 clocks
+     - periphery of the present RTL, 20,000 triggers, seed 1, column delay
+       125 clocks
      - pass
    * - 99.9th-percentile latency
      - under 4 us
      - 3.225 us (median 1.15 us, largest 4.65 us)
-     - periphery with the lost-hit flag, 20,000 triggers, seed 1, column
-       delay 126 clocks
+     - periphery of the present RTL, 20,000 triggers, seed 1, column delay
+       125 clocks
      - pass
    * - 1.5 x design rate, periphery
      - nothing lost but flagged truncations
      - 20,000 events complete, none empty or truncated, payload 67.2 %
-     - periphery with the lost-hit flag, 20,000 triggers, seed 2, column
-       delay 126 clocks
+     - periphery of the present RTL, 20,000 triggers, seed 2, column delay
+       125 clocks
      - pass
    * - 1.5 x design rate, RTL chip after the regions
      - nothing lost but flagged truncations, 20,000 triggers
