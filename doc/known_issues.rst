@@ -40,7 +40,10 @@ Features not yet built
 
 - ``make pnr`` has signed off only the pixel region on the present RTL and
   constraints, so its release rule is not met. The core, the matrix, the
-  periphery and the periphery's macros have not finished a run on it. The sampler, the token
+  periphery and the periphery's macros have not finished a run on it. The
+  first run of the core on the signed-off region stopped at the pin access of
+  global routing (DRT-0073, no access point for ``bcast_i[125]`` of region
+  0, a pin on M4 at the region's left edge), which was not traced. The sampler, the token
   hand-over, the boundary registers and the port budgets changed the keys of
   every unit. On the RTL with the lost-hit flag and the earlier budgets all
   nine hardened units met the sign-off rule with recovery and removal timed

@@ -866,7 +866,10 @@ third run (allowance 50 ps, hold margin 20 ps) meets the sign-off rule with
 105 hold buffers. The table below is the output of
 ``python3 scripts/pnr_report.py --rst`` for it. The core, the matrix, the
 periphery and the periphery's macros had not finished when this landing
-closed, and the core run had reached global placement.
+closed. The first run of the core on this region stopped at the pin access
+of global routing, because the router found no access point for
+``bcast_i[125]`` of region 0 (DRT-0073), a pin on M4 at the region's left
+edge. That was not traced.
 
 .. list-table:: Layout results of ``make pnr`` on the present RTL
    :header-rows: 1
