@@ -43,7 +43,10 @@ Features not yet built
   periphery and the periphery's macros have not finished a run on it. The
   first run of the core on the signed-off region stopped at the pin access of
   global routing (DRT-0073, no access point for ``bcast_i[125]`` of region
-  0, a pin on M4 at the region's left edge), which was not traced. The sampler, the token
+  0, a pin on M4 at the region's left edge), which was not traced.
+- The layout key hashes every file under ``rtl/include``, so a change of the
+  simulation-only assertion macros changes the key of every unit and reruns
+  its layout, although synthesis reads none of it. The sampler, the token
   hand-over, the boundary registers and the port budgets changed the keys of
   every unit. On the RTL with the lost-hit flag and the earlier budgets all
   nine hardened units met the sign-off rule with recovery and removal timed
