@@ -73,9 +73,10 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
-lane beside it. On a clean clone with an empty HOME it took 25 minutes
-(1,498 s) on an eight-core machine that layout runs of up to four units
-with ten threads shared, with `make test` the longest lane at 1,495 s. It was not
+lane beside it. On a clean clone with an empty HOME it took 17 minutes
+(1,030 s) on an eight-core machine that one layout run with two threads
+shared, with `make test` the longest lane at 1,028 s, and 25 minutes
+(1,498 s) while layout runs of up to four units took ten threads. It was not
 timed on an idle machine with the present tests. Every target runs even after another
 has failed, and the run fails if any of them did. `make perf` installs SciPy
 from PyPI for the loss model.
