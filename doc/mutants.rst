@@ -121,7 +121,7 @@ M31 and M32. The last run of the 30 rows through
    * - M01
      - core
      - data
-     - ``omr_core.sv:195``
+     - ``omr_core.sv:204``
      - add_sub
      - ``pair_sum[index] = 4'(region_lost[2*index]) + 4'(region_lost[2*index+1]);``
 
@@ -141,7 +141,7 @@ M31 and M32. The last run of the 30 rows through
    * - M03
      - column
      - data
-     - ``omr_core_readout.sv:118``
+     - ``omr_core_readout.sv:119``
      - const_step
      - ``assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;``
 
@@ -151,7 +151,7 @@ M31 and M32. The last run of the 30 rows through
    * - M06
      - pixel_region
      - data
-     - ``omr_pixel_region.sv:113``
+     - ``omr_pixel_region.sv:143``
      - eq_ne
      - ``complete[e]  = entry_q[e].counting == '0;``
 
@@ -161,7 +161,7 @@ M31 and M32. The last run of the 30 rows through
    * - M07
      - pixel_region
      - data
-     - ``omr_pixel_region.sv:195``
+     - ``omr_pixel_region.sv:227``
      - bit_and_or
      - ``tot_in[a][p] = tot_in[a][p] | (entry_q[b].tot[p] & {TOT_W{move_out[b][p]}});``
 
@@ -171,7 +171,7 @@ M31 and M32. The last run of the 30 rows through
    * - M08
      - pixel_region
      - control
-     - ``omr_pixel_region.sv:292``
+     - ``omr_pixel_region.sv:328``
      - invert_if
      - ``if (release_now[entry_q[e].previous]) begin``
 
@@ -181,7 +181,7 @@ M31 and M32. The last run of the 30 rows through
    * - M09
      - pixel_region
      - control
-     - ``omr_pixel_region.sv:318``
+     - ``omr_pixel_region.sv:354``
      - invert_if
      - ``if (match_d) begin``
 
@@ -231,27 +231,27 @@ M31 and M32. The last run of the 30 rows through
    * - M14
      - cmd_decoder
      - control
-     - ``omr_cmd_decoder.sv:302``
+     - ``omr_cmd_decoder.sv:298``
      - invert_if
      - ``if (progress_q.cmd == REG_NONE) begin``
 
        ``if (!(progress_q.cmd == REG_NONE)) begin``
      - cmd_decoder
-     - killed (check, now line 298)
+     - killed (check)
    * - M15
      - cmd_decoder
      - control
-     - ``omr_cmd_decoder.sv:316``
+     - ``omr_cmd_decoder.sv:312``
      - invert_if
      - ``if (progress_q.addressed) begin``
 
        ``if (!(progress_q.addressed)) begin``
      - cmd_decoder
-     - killed (check, now line 312)
+     - killed (check)
    * - M16
      - merge_tree
      - control
-     - ``omr_eoc_fifo.sv:158``
+     - ``omr_eoc_fifo.sv:170``
      - invert_if
      - ``if (push) begin``
 
@@ -261,47 +261,47 @@ M31 and M32. The last run of the 30 rows through
    * - M17
      - event_builder
      - control
-     - ``omr_event_builder.sv:136``
+     - ``omr_event_builder.sv:170``
      - invert_if
      - ``end else if (take_desc) begin``
 
        ``end else if (!(take_desc)) begin``
      - event_builder
-     - killed (check, now line 143)
+     - killed (check)
    * - M18
      - event_builder
      - data
-     - ``omr_event_builder.sv:181``
+     - ``omr_event_builder.sv:224``
      - eq_ne
      - ``assign room_one = (event_limit_i == '0) || (trailer_q.count < event_limit_i);``
 
        ``assign room_one = (event_limit_i != '0) || (trailer_q.count < event_limit_i);``
      - event_builder
-     - killed (assertion, now line 188)
+     - killed (assertion)
    * - M19
      - event_builder
      - control
-     - ``omr_event_builder.sv:260``
+     - ``omr_event_builder.sv:312``
      - invert_if
      - ``if (push_ready) begin``
 
        ``if (!(push_ready)) begin``
      - event_builder
-     - killed (check, now line 267)
+     - killed (check)
    * - M20
      - event_builder
      - data
-     - ``omr_event_builder.sv:310``
+     - ``omr_event_builder.sv:367``
      - const_step
      - ``trailer_d.timeout = 1'b1;``
 
        ``trailer_d.timeout = 1'b0;``
      - event_builder
-     - killed (check, now line 317)
+     - killed (assertion)
    * - M21
      - trigger_manager
      - control
-     - ``omr_event_fifo.sv:51``
+     - ``omr_event_fifo.sv:52``
      - add_sub
      - ``pointers_d.write_ptr = pointers_q.write_ptr + 1'b1;``
 
@@ -351,13 +351,13 @@ M31 and M32. The last run of the 30 rows through
    * - M26
      - lanes
      - control
-     - ``omr_lanes.sv:37``
+     - ``omr_lanes.sv:41``
      - swap_ternary
      - ``phase_q <= bx_strobe_i ? '0 : phase_q + 1'b1;``
 
        ``phase_q <= bx_strobe_i ? phase_q + 1'b1 : '0;``
      - lanes
-     - killed (assertion, now line 41)
+     - killed (assertion)
    * - M27
      - formatter
      - control
@@ -371,7 +371,7 @@ M31 and M32. The last run of the 30 rows through
    * - M28
      - formatter
      - control
-     - ``omr_record_coder.sv:202``
+     - ``omr_record_coder.sv:203``
      - invert_if
      - ``if (take_beat) begin``
 
@@ -381,7 +381,7 @@ M31 and M32. The last run of the 30 rows through
    * - M29
      - trigger_manager
      - control
-     - ``omr_trigger_manager.sv:251``
+     - ``omr_trigger_manager.sv:337``
      - and_or
      - ``assign open_new  = issue && nearly_full && !extend && !fifo_full;``
 
@@ -391,7 +391,7 @@ M31 and M32. The last run of the 30 rows through
    * - M30
      - trigger_manager
      - data
-     - ``omr_trigger_manager.sv:256``
+     - ``omr_trigger_manager.sv:342``
      - and_or
      - ``assign l1id_base = (close && command_q.ecr) ? '0 : l1id_q;``
 
