@@ -125,7 +125,7 @@
     bx_previous = bx_clk;
     if (!awaiting_crossing && rst_n) begin
       if (phase > 0) drive_discriminators();
-      if (phase == SAMPLE_PHASE) sample_discriminators();
+      if (phase == SPEC_SAMPLE_PHASE) sample_discriminators();
       omr_log::check(bx_clk == (phase < 4), $sformatf("bx_clk_o is %0d in phase %0d", bx_clk, phase));
       if (phase > 0) omr_log::check(lane_word == lane_word_held, $sformatf("lane_word_o changes in phase %0d", phase));
       check_cal();

@@ -7,8 +7,11 @@ typedef struct {
 
 // Clocks of the crossing are counted from phase 0, and the sampling edge of
 // crossing n ends clock 8n + 5. Every change is made on a falling clock edge,
-// so a change in clock 8n - 2 to 8n + 5 is first sampled in crossing n.
-localparam int SAMPLE_PHASE = 5;
+// so a change in clock 8n - 2 to 8n + 5 is first sampled in crossing n. The
+// phase is the specification's and is kept apart from SAMPLE_PHASE of the
+// RTL package, so that the model does not follow the design, and under its
+// own name, so that the two wildcard imports of the bench do not clash.
+localparam int SPEC_SAMPLE_PHASE = 5;
 
 class omr_sensor;
   int rows;
@@ -73,7 +76,7 @@ class omr_sensor;
   // Returns -1 when that window has passed.
   function int edge_clock(int n, int earliest);
     int first = PHASES * n - 2;
-    int last = PHASES * n + SAMPLE_PHASE;
+    int last = PHASES * n + SPEC_SAMPLE_PHASE;
     int draw = int'(urand(100));
     int pick;
     if (max_int(first, earliest) > last) return -1;
@@ -108,7 +111,7 @@ class omr_sensor;
     end
     if (length == 0) begin
       int first = max_int(PHASES * start - 2, clock + 1);
-      int last = PHASES * start + SAMPLE_PHASE;
+      int last = PHASES * start + SPEC_SAMPLE_PHASE;
       if (first >= last) return 0;
       if (urand(2) == 0) begin
         rise = first;
@@ -245,7 +248,7 @@ class omr_sensor;
       rising += rises[p];
       falling += falls[p];
     end
-    for (int p = SAMPLE_PHASE; p <= SAMPLE_PHASE + 1; p++) if (4 * rises[p] < rising || 4 * falls[p] < falling) return 0;
+    for (int p = SPEC_SAMPLE_PHASE; p <= SPEC_SAMPLE_PHASE + 1; p++) if (4 * rises[p] < rising || 4 * falls[p] < falling) return 0;
     return 1;
   endfunction
 endclass
