@@ -4,7 +4,8 @@
 The key is a SHA-256 over everything that shapes the layout of the unit: the
 RTL files its hierarchy reads (found by following omr_ names from its top
 module), the include files, the configuration, SDC and layout scripts of
-syn/, the versions of the flow's tools, and the keys of the macros the unit
+syn/ (for a level that places macros also those that place them and write
+their abstracts), the versions of the flow's tools, and the keys of the macros the unit
 places. --list prints the inputs instead of the key, and --cache the folder
 that holds the runs."""
 import hashlib
@@ -21,10 +22,13 @@ UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_ma
          "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
 LAYOUT_FILES = ["syn/config.mk", "syn/constraints.sdc", "syn/keep_units.tcl",
                 "syn/repair_buffers.tcl", "syn/cts_hook.tcl", "syn/route_hook.tcl",
-                "syn/abstract.tcl",
                 "scripts/flatten_list.sh"]
-# Only a level that places macros reads these.
-PLACEMENT_FILES = ["syn/place_macros.tcl", "syn/place_pins.tcl", "syn/pdn_macros.tcl"]
+# Only a level that places macros reads these. The abstract script reads a
+# finished run and writes the view its parent places, so it belongs to the
+# parent's key; syn/pnr.sh writes a macro's abstract again when the script
+# has changed since.
+PLACEMENT_FILES = ["syn/place_macros.tcl", "syn/place_pins.tcl", "syn/pdn_macros.tcl",
+                   "syn/through_paths.tcl", "syn/place_through.tcl", "syn/abstract.tcl"]
 
 
 def cache():

@@ -6,13 +6,51 @@
 # million V1 cuts, which drove the detailed router of the core past 17 GB.
 source $::env(SCRIPTS_DIR)/util.tcl
 
+# The macros' power pins are the top stripes of their own grids: M6 for the
+# pixel region and the periphery's units, M7 for the core. The grid of this
+# level runs one layer higher over the whole die, so that its stripes cross
+# those pins at right angles and a via joins them; stripes on the layer of
+# the pins themselves run parallel to them and were cut at every macro, which
+# left the VDD pins of all 16 regions unconnected in the core's first
+# complete route. That top layer is also this level's own pin layer for its
+# parent.
+proc pin_level { masters } {
+  set level 0
+  foreach master $masters {
+    foreach mterm [$master getMTerms] {
+      if { [$mterm getSigType] ne "POWER" } {
+        continue
+      }
+      foreach mpin [$mterm getMPins] {
+        foreach box [$mpin getGeometry] {
+          set layer [$box getTechLayer]
+          if { $layer ne "NULL" && [$layer getType] eq "ROUTING" } {
+            set level [expr { max($level, [$layer getRoutingLevel]) }]
+          }
+        }
+      }
+    }
+  }
+  return $level
+}
+
+set macro_masters {}
+foreach macro [find_macros] {
+  dict set macro_masters [[$macro getMaster] getName] [$macro getMaster]
+}
+set pin_layer M[pin_level [dict values $macro_masters]]
+if { $pin_layer ni {M6 M7} } {
+  error "pdn_macros: the macros' power pins are on $pin_layer, not on M6 or M7"
+}
+set top_layer [expr { $pin_layer eq "M6" ? "M7" : "M8" }]
+
 # GLOBAL CONNECTIONS
 add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
 set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
 
 # STANDARD CELL GRID
-define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M6}
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins $top_layer
 add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_ring -grid {top} -layers {M5 M6} -widths {0.504 0.544} -spacings {0.096} \
@@ -21,18 +59,32 @@ add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.
   -offset {1.50} -extend_to_core_ring
 add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {4.32} \
   -offset {1.504} -extend_to_core_ring
+# M7 and M8 at a fifth of the density of M6: they feed the macros' pins and
+# the rows' grid below, and M7 is also the highest signal layer.
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {21.6} \
+  -offset {3.0} -extend_to_core_ring
+if { $top_layer eq "M8" } {
+  add_pdn_stripe -grid {top} -layer {M8} -width {0.5} -spacing {0.5} -pitch {21.6} \
+    -offset {3.0} -extend_to_core_ring
+}
 add_pdn_connect -grid {top} -layers {M1 M2} -max_columns 4
 add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
+if { $top_layer eq "M8" } {
+  add_pdn_connect -grid {top} -layers {M7 M8}
+}
 
 # MACRO GRID
-# The halo keeps the grid of the level off the pins of its macros.
-set macro_names {}
-foreach macro [find_macros] {
-  dict set macro_names [[$macro getMaster] getName] 1
-}
+# The halo keeps the grid of the level off the pins of its macros. Over a
+# macro the level's stripes on the layer above its pins join them.
 set halo_x $::env(MACRO_ROWS_HALO_X)
 set halo_y $::env(MACRO_ROWS_HALO_Y)
-define_pdn_grid -macro -cells [dict keys $macro_names] \
+define_pdn_grid -macro -cells [dict keys $macro_masters] \
   -halo "$halo_x $halo_y $halo_x $halo_y" -voltage_domains {CORE} -name ElementGrid
-add_pdn_connect -grid {ElementGrid} -layers {M5 M6}
+add_pdn_connect -grid {ElementGrid} -layers [list $pin_layer $top_layer]
+
+# The gates of the core's port-to-port paths, fixed after the tap cells.
+if { $::env(DESIGN_NAME) eq "omr_core" } {
+  source $::env(OMR_ROOT)/syn/place_through.tcl
+}

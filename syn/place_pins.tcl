@@ -43,9 +43,23 @@ proc column_pins { ports columns edge origin } {
   }
 }
 
+# PORT-TO-PORT PATHS OF THE CORE
+# The column's ready (up_ready_o) is a combinational function of up_valid_i
+# and the token flag of up_word_i. Its ports take the middle of the top edge,
+# and syn/place_through.tcl fixes the gates of the path under them.
+source $::env(OMR_ROOT)/syn/through_paths.tcl
+
 if { $design eq "omr_core" } {
-  set_io_pin_constraint -pin_names [names [port_bits {up_valid_i up_word_i up_ready_o lost_i}]] \
-    -region top:*
+  lassign [through_paths] through_ports through_cells
+  set_io_pin_constraint -pin_names $through_ports -region top:$through_span
+  set top {}
+  foreach name [names [port_bits {up_valid_i up_word_i up_ready_o lost_i}]] {
+    if { [lsearch -exact $through_ports $name] < 0 } {
+      lappend top $name
+    }
+  }
+  set_io_pin_constraint -pin_names $top -region top:*
+  puts "place_pins: ports $through_ports at top:$through_span"
   set bottom [port_bits {down_valid_o down_word_o down_ready_i lost_o}]
   set_io_pin_constraint -pin_names [names $bottom] -region bottom:*
   set_io_pin_constraint -pin_names [names [port_bits {discriminator_i}]] -region left:*

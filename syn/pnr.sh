@@ -31,10 +31,6 @@ harden() {
     return 1
   }
   home=$PNR_CACHE/omr_$unit/$key
-  if [ -f "$home/finished" ]; then
-    echo "pnr $unit: run $key finished earlier, used again"
-    return 0
-  fi
 
   # The input list names each macro with its key.
   inputs=$(python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit") || {
@@ -48,6 +44,12 @@ harden() {
     fi
     vars+=("OMR_HOME_$macro=$PNR_CACHE/omr_$macro/$macro_key")
   done < <(awk '$1 == "macro" { print $2, $3 }' <<<"$inputs")
+  local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk"
+    WORK_HOME="$home" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 OMR_UNIT="$unit" NUM_CORES="$cores"
+    "${vars[@]}")
+  local abstract=(run RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract)
+  local abstract_sum
+  abstract_sum=$(sha256sum "$OMR_ROOT/syn/abstract.tcl" | cut -d ' ' -f 1)
   mkdir -p "$home"
 
   # Two runs of one key would write the same folder, so the second stops.
@@ -56,13 +58,27 @@ harden() {
     echo "pnr $unit: FAILED (run $key is in progress in another make pnr)"
     return 1
   fi
+  if [ -f "$home/finished" ]; then
+    # The abstract script is in the parent's key, not in the unit's, so when
+    # it has changed the abstract is written again from the finished layout.
+    if [ "$target" = generate_abstract ] &&
+      [ "$(cat "$home/abstract.sha256" 2>/dev/null)" != "$abstract_sum" ]; then
+      if ! "${flow[@]}" "${abstract[@]}" >>"$home/flow.log" 2>&1; then
+        echo "pnr $unit: FAILED (abstract of run $key), log $home/flow.log"
+        return 1
+      fi
+      echo "$abstract_sum" >"$home/abstract.sha256"
+      echo "pnr $unit: run $key finished earlier, its abstract written again"
+      return 0
+    fi
+    echo "pnr $unit: run $key finished earlier, used again"
+    return 0
+  fi
   echo "$inputs" >"$home/inputs.txt"
   echo "pnr $unit: run $key started $(date +%T) with $cores threads"
-  local flow=(make -C "$FLOW_HOME" --no-print-directory DESIGN_CONFIG="$OMR_ROOT/syn/config.mk"
-    WORK_HOME="$home" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 OMR_UNIT="$unit" NUM_CORES="$cores" "${vars[@]}")
   if "${flow[@]}" "$target" >>"$home/flow.log" 2>&1 &&
-    { [ "$target" != generate_abstract ] || "${flow[@]}" run \
-      RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract >>"$home/flow.log" 2>&1; }; then
+    { [ "$target" != generate_abstract ] || "${flow[@]}" "${abstract[@]}" >>"$home/flow.log" 2>&1; }; then
+    echo "$abstract_sum" >"$home/abstract.sha256"
     touch "$home/finished"
     echo "pnr $unit: run $key finished $(date +%T)"
   else
