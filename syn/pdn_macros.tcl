@@ -6,27 +6,25 @@
 # million V1 cuts, which drove the detailed router of the core past 17 GB.
 source $::env(SCRIPTS_DIR)/util.tcl
 
-# The macros' power pins are the top stripes of their own grids: M6 for the
-# pixel region and the periphery's units, M7 for the core. The grid of this
-# level runs one layer higher over the whole die, so that its stripes cross
-# those pins at right angles and a via joins them; stripes on the layer of
-# the pins themselves run parallel to them and were cut at every macro, which
-# left the VDD pins of all 16 regions unconnected in the core's first
-# complete route. That top layer is also this level's own pin layer for its
-# parent.
-proc pin_level { masters } {
+# A macro's power pins are the top stripes of its own grid: M6 for the pixel
+# region and the periphery's units, M7 for the core, M4 for the register
+# files of the block FIFO. This level's grid has stripes on the layer above
+# each of them, which cross the pins at right angles so that a via joins
+# them. Stripes on the pins' own layer run parallel to them and were cut at
+# every macro, which left the VDD pins of all 16 regions unconnected in the
+# core's first complete route. The highest of those layers is also this
+# level's own pin layer for its parent.
+proc pin_level { master } {
   set level 0
-  foreach master $masters {
-    foreach mterm [$master getMTerms] {
-      if { [$mterm getSigType] ne "POWER" } {
-        continue
-      }
-      foreach mpin [$mterm getMPins] {
-        foreach box [$mpin getGeometry] {
-          set layer [$box getTechLayer]
-          if { $layer ne "NULL" && [$layer getType] eq "ROUTING" } {
-            set level [expr { max($level, [$layer getRoutingLevel]) }]
-          }
+  foreach mterm [$master getMTerms] {
+    if { [$mterm getSigType] ne "POWER" } {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        set layer [$box getTechLayer]
+        if { $layer ne "NULL" && [$layer getType] eq "ROUTING" } {
+          set level [expr { max($level, [$layer getRoutingLevel]) }]
         }
       }
     }
@@ -34,15 +32,21 @@ proc pin_level { masters } {
   return $level
 }
 
-set macro_masters {}
+set masters_by_level {}
+set seen {}
 foreach macro [find_macros] {
-  dict set macro_masters [[$macro getMaster] getName] [$macro getMaster]
+  set master [$macro getMaster]
+  if { [dict exists $seen [$master getName]] } {
+    continue
+  }
+  dict set seen [$master getName] 1
+  set level [pin_level $master]
+  if { $level < 4 || $level > 7 } {
+    error "pdn_macros: the power pins of [$master getName] are on M$level, not on M4 to M7"
+  }
+  dict lappend masters_by_level $level [$master getName]
 }
-set pin_layer M[pin_level [dict values $macro_masters]]
-if { $pin_layer ni {M6 M7} } {
-  error "pdn_macros: the macros' power pins are on $pin_layer, not on M6 or M7"
-}
-set top_layer [expr { $pin_layer eq "M6" ? "M7" : "M8" }]
+set top_layer M[expr { max(7, [tcl::mathfunc::max {*}[dict keys $masters_by_level]] + 1) }]
 
 # GLOBAL CONNECTIONS
 add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
@@ -75,14 +79,15 @@ if { $top_layer eq "M8" } {
   add_pdn_connect -grid {top} -layers {M7 M8}
 }
 
-# MACRO GRID
-# The halo keeps the grid of the level off the pins of its macros. Over a
-# macro the level's stripes on the layer above its pins join them.
+# MACRO GRIDS
+# The halo keeps the grid of the level off the pins of its macros.
 set halo_x $::env(MACRO_ROWS_HALO_X)
 set halo_y $::env(MACRO_ROWS_HALO_Y)
-define_pdn_grid -macro -cells [dict keys $macro_masters] \
-  -halo "$halo_x $halo_y $halo_x $halo_y" -voltage_domains {CORE} -name ElementGrid
-add_pdn_connect -grid {ElementGrid} -layers [list $pin_layer $top_layer]
+dict for {level names} $masters_by_level {
+  define_pdn_grid -macro -cells $names -halo "$halo_x $halo_y $halo_x $halo_y" \
+    -voltage_domains {CORE} -name ElementGrid_M$level
+  add_pdn_connect -grid ElementGrid_M$level -layers [list M$level M[expr { $level + 1 }]]
+}
 
 # The gates of the core's port-to-port paths, fixed after the tap cells.
 if { $::env(DESIGN_NAME) eq "omr_core" } {
