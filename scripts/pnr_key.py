@@ -28,7 +28,9 @@ LAYOUT_FILES = ["syn/config.mk", "syn/constraints.sdc", "syn/keep_units.tcl",
 # parent's key; syn/pnr.sh writes a macro's abstract again when the script
 # has changed since.
 PLACEMENT_FILES = ["syn/place_macros.tcl", "syn/place_pins.tcl", "syn/pdn_macros.tcl",
-                   "syn/through_paths.tcl", "syn/place_through.tcl", "syn/abstract.tcl"]
+                   "syn/abstract.tcl"]
+# and the level's own floorplan, so that a change to one level's floorplan
+# leaves the keys of the others alone
 
 
 def cache():
@@ -82,7 +84,7 @@ def rtl_files(unit):
 def inputs(unit):
     lines = []
     macros = macros_of(unit)
-    layout = LAYOUT_FILES + (PLACEMENT_FILES if macros else [])
+    layout = LAYOUT_FILES + (PLACEMENT_FILES + [f"syn/level_{unit}.tcl"] if macros else [])
     for name in rtl_files(unit) + [str(ROOT / f) for f in layout]:
         digest = hashlib.sha256(pathlib.Path(name).read_bytes()).hexdigest()
         lines.append(f"{digest} {pathlib.Path(name).relative_to(ROOT)}")

@@ -89,7 +89,8 @@ dict for {level names} $masters_by_level {
   add_pdn_connect -grid ElementGrid_M$level -layers [list M$level M[expr { $level + 1 }]]
 }
 
-# The gates of the core's port-to-port paths, fixed after the tap cells.
-if { $::env(DESIGN_NAME) eq "omr_core" } {
-  source $::env(OMR_ROOT)/syn/place_through.tcl
+# A level's own floorplan step after its grid, if it has one.
+source $::env(OMR_ROOT)/syn/level_$::env(OMR_UNIT).tcl
+if { [llength [info procs level_after_grid]] } {
+  level_after_grid [ord::get_db_block]
 }
