@@ -855,8 +855,13 @@ Verilator library that ``gate_chip`` shares. ``gate_chip`` puts the 56-column
 periphery netlist into a chip of one core row (``GATE_ROWS`` sets another
 count) with that library in every position. In the layout periphery the
 end-of-column FIFO is one module, which Verilator builds once for its 56
-instances. The bench build may take 16 GB of virtual memory and fails beyond
-that. For the chip every C++ file is compiled on its own at ``-O1``, because
+instances. Every process of ``gate_top`` may take 16 GB of virtual memory and
+the bench four hours. ``gate_chip`` is held to 8 GB per process and 30 minutes
+in all (``GATE_CHIP_GB`` and ``GATE_CHIP_MINUTES`` set other limits), so that
+it fails rather than crowd out other jobs. A bench that reaches a limit fails
+with the limit, the peak resident memory of its largest process and, for the
+build, the amount of C++ written and compiled by then. For the chip every C++
+file is compiled on its own at ``-O1``, because
 Verilator would otherwise join the code into one file per build job. The
 matrix level (``omr_matrix``, ``omr_broadcast``, ``omr_column``,
 ``omr_column_head``, ``omr_edge_or``, ``omr_hit_or``) and the wrappers are RTL. Buffer depth, tag count and latency

@@ -41,6 +41,38 @@ show_tail() {
   tail -n 20 "$1"
 }
 
+# LIMITS
+# Every step of gate_top and gate_chip runs under limited, which holds each
+# process to memory_gb of virtual memory and the bench to minutes in all.
+limited() {
+  local log=$1 left
+  shift
+  left=$((deadline - SECONDS))
+  [ $left -gt 0 ] || left=1
+  rm -f "$log.peak"
+  (
+    ulimit -v $((memory_gb * 1048576))
+    if [ -x /usr/bin/time ]; then
+      exec /usr/bin/time -f %M -o "$log.peak" timeout "$left" "$@"
+    fi
+    exec timeout "$left" "$@"
+  ) >"$log" 2>&1
+}
+
+# Reason for a step that failed under limited, from its status and log.
+limit_reason() {
+  local step=$1 log=$2 status=$3 peak
+  peak=$(tail -n 1 "$log.peak" 2>/dev/null | grep -E '^[0-9]+$')
+  peak=${peak:+, peak $(awk -v kb="$peak" 'BEGIN { printf "%.1f", kb / 1048576 }') GB resident}
+  if [ "$status" -eq 124 ]; then
+    echo "$step stopped at the limit of $minutes minutes$peak"
+  elif grep -q -i -E "bad_alloc|out of memory|memory exhausted|cannot allocate memory" "$log"; then
+    echo "$step needed more than the limit of $memory_gb GB of virtual memory$peak"
+  else
+    echo "$step$peak"
+  fi
+}
+
 case $name in
   gate_reset | gate_upset | gate_top | gate_chip) ;;
   *) fail "unknown bench, expected gate_reset, gate_upset, gate_top or gate_chip" ;;
@@ -138,6 +170,8 @@ unmodelled_cells() {
 # gate_reset takes each unit it finds and fails for the other afterwards.
 periphery_files=""
 core_files=""
+periphery_missing=""
+core_missing=""
 if [ "$name" != gate_top ]; then
   if unit_netlists periphery; then
     periphery_files=${unit_files# }
@@ -145,6 +179,7 @@ if [ "$name" != gate_top ]; then
   elif [ "$name" != gate_reset ]; then
     fail "$missing"
   else
+    periphery_missing=$missing
     echo "gate_reset periphery: $missing"
   fi
 fi
@@ -155,6 +190,7 @@ if [ "$name" != gate_upset ]; then
   elif [ "$name" != gate_reset ]; then
     fail "$missing"
   else
+    core_missing=$missing
     echo "gate_reset core: $missing"
   fi
 fi
@@ -167,32 +203,39 @@ case $name in
     for unit in core periphery; do
       bench=tb_gate_reset
       files=$periphery_files
+      reason=$periphery_missing
       if [ $unit = core ]; then
         bench=tb_gate_reset_core
         files=$core_files
+        reason=$core_missing
       fi
       if [ -z "$files" ]; then
-        failed="$failed $unit netlist"
+        failed="$failed, $unit not run: $reason"
         continue
       fi
       unmodelled=$(unmodelled_cells "$files" "$cell_models $cells/empty.v $root/dv/gate/fakeregfile_128x64.v")
       if [ -n "$unmodelled" ]; then
         echo "gate_reset $unit: no model for ${unmodelled% }"
-        failed="$failed $unit models"
+        failed="$failed, $unit cell models"
         continue
       fi
       if ! iverilog -g2012 -I "$root/dv/gate" -o "$work/$unit.vvp" -s $bench "$rtl/pkg/omr_pkg.sv" \
         "$root/dv/gate/$bench.sv" \
         "$root/dv/gate/fakeregfile_128x64.v" $files $cell_models "$cells/empty.v" >"$work/${unit}_build.log" 2>&1; then
         show_tail "$work/${unit}_build.log"
-        failed="$failed $unit build"
+        failed="$failed, $unit build"
         continue
       fi
       timeout 3600 vvp -n "$work/$unit.vvp" >"$work/$unit.log" 2>&1
+      status=$?
       grep -E "passed|failed|unknown|error" "$work/$unit.log" | tail -n 12
-      grep -q "^gate_reset $unit: 1 passed, 0 failed$" "$work/$unit.log" || failed="$failed $unit run"
+      if [ $status -eq 124 ]; then
+        failed="$failed, $unit run stopped at the limit of 60 minutes"
+      elif ! grep -q "^gate_reset $unit: 1 passed, 0 failed$" "$work/$unit.log"; then
+        failed="$failed, $unit run"
+      fi
     done
-    [ -z "$failed" ] || fail "${failed# }"
+    [ -z "$failed" ] || fail "${failed#, }"
     ;;
 
   # UPSETS UNDER TRAFFIC
@@ -231,6 +274,13 @@ case $name in
     tags=$(param NUM_TAGS "$periphery_params")
     latency=$(param MAX_LATENCY "$periphery_params")
     [ -n "$depth" ] && [ -n "$tags" ] && [ -n "$latency" ] || fail "no parameters in syn/config.mk"
+    memory_gb=16
+    minutes=240
+    if [ $name = gate_chip ]; then
+      memory_gb=${GATE_CHIP_GB:-8}
+      minutes=${GATE_CHIP_MINUTES:-30}
+    fi
+    deadline=$((SECONDS + minutes * 60))
     vflags="--timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique"
     gate_models="$(echo "$cell_models" | grep -v _SEQ_) $cells/empty.v $root/dv/gate/asap7_flops.v"
     if [ $name = gate_top ]; then
@@ -309,17 +359,18 @@ case $name in
     if [ "$(cat "$library/stamp" 2>/dev/null)" != "$library_stamp" ]; then
       rm -rf "$library"
       mkdir -p "$library"
-      if ! verilator --cc --build --lib-create omr_core --top-module omr_core $vflags -j $jobs --Mdir "$library" \
-        $core_files $gate_models >"$work/core_build.log" 2>&1; then
+      limited "$work/core_build.log" verilator --cc --build --lib-create omr_core --top-module omr_core $vflags \
+        -j $jobs --Mdir "$library" $core_files $gate_models
+      status=$?
+      if [ $status -ne 0 ]; then
         show_tail "$work/core_build.log"
-        fail "core library build"
+        fail "$(limit_reason "core library build" "$work/core_build.log" $status)"
       fi
       echo "$library_stamp" >"$library/stamp"
     fi
 
     # BENCH
-    # Everything but the periphery and the core is RTL. The build is held to
-    # 16 GB of virtual memory, so a periphery too large fails it.
+    # Everything but the periphery and the core is RTL.
     core_rtl='/(omr_pixel_region|omr_core_config|omr_core_readout|omr_core|omr_column_stage)\.sv$'
     OMR_RTL_ROOT=$rtl "$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" |
       grep -v -E -- "$core_rtl|/periph/|/omr_periphery\.sv$" >"$work/rtl.f"
@@ -332,15 +383,19 @@ case $name in
     stamp=$( (cat $sources | sha1sum; echo "$vflags $bench_flags $top_params $library_stamp") | sha1sum | cut -c1-40)
     if [ "$(cat "$work/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
       rm -rf "$work/obj"
-      if ! (
-        ulimit -v 16777216
-        verilator --binary $vflags $bench_flags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" --top-module tb_gate_top \
-          $top_params -f "$work/rtl.f" $periphery_files $gate_models "$root/dv/gate/fakeregfile_128x64.v" \
-          "$library/omr_core.sv" "$library/libomr_core.a" +incdir+"$root/dv/top" +incdir+"$root/dv/top/tests" \
-          $bench_files
-      ) >"$work/build.log" 2>&1; then
+      limited "$work/build.log" verilator --binary $vflags $bench_flags -Wno-PINNOTFOUND -j $jobs --Mdir "$work/obj" \
+        --top-module tb_gate_top $top_params -f "$work/rtl.f" $periphery_files $gate_models \
+        "$root/dv/gate/fakeregfile_128x64.v" "$library/omr_core.sv" "$library/libomr_core.a" \
+        +incdir+"$root/dv/top" +incdir+"$root/dv/top/tests" $bench_files
+      status=$?
+      if [ $status -ne 0 ]; then
         show_tail "$work/build.log"
-        fail "build"
+        progress=""
+        if ls "$work"/obj/*.cpp >/dev/null 2>&1; then
+          progress=" after $(du -c -m "$work"/obj/*.cpp | tail -n 1 | cut -f 1) MB of C++ in"
+          progress="$progress $(ls "$work"/obj/*.cpp | wc -l) files, $(ls "$work"/obj/*.o 2>/dev/null | wc -l) compiled"
+        fi
+        fail "$(limit_reason "build" "$work/build.log" $status)$progress"
       fi
       echo "$stamp" >"$work/obj/stamp"
     fi
@@ -353,15 +408,15 @@ case $name in
     for test in "${tests[@]}"; do
       set -- $test
       log=$work/$1.log
-      timeout 7200 "$work/obj/Vtb_gate_top" +verilator+rand+reset+2 +verilator+seed+1 +test="$@" >"$log" 2>&1
+      limited "$log" "$work/obj/Vtb_gate_top" +verilator+rand+reset+2 +verilator+seed+1 +test="$@"
       status=$?
       grep -E "^(gate-level test|TEST)|FAIL|%Error|%Fatal|Assertion failed" "$log" | head -n 12
       if [ $status -ne 0 ] || grep -q -E "^(%Error|%Fatal)|FAIL|Assertion failed" "$log" ||
         ! grep -q "^TEST PASSED" "$log"; then
-        failed="$failed $1"
+        failed="$failed, $(limit_reason "$1" "$log" $status)"
       fi
     done
-    [ -z "$failed" ] || fail "test$failed"
+    [ -z "$failed" ] || fail "test ${failed#, }"
     ;;
 esac
 
