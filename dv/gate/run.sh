@@ -42,32 +42,43 @@ show_tail() {
 }
 
 # LIMITS
-# Every step of gate_top and gate_chip runs under limited, which holds each
-# process to memory_gb of virtual memory and the bench to minutes in all.
+# Every step of gate_top and gate_chip runs under limited, which holds the
+# step to memory_gb resident in all and each of its processes to as much
+# virtual memory, and the bench to minutes. The step runs in a session of its
+# own, so that the resident memory of the compiler runs under Verilator is
+# counted and a step over the limit can be stopped as a whole.
 limited() {
-  local log=$1 left
+  local log=$1 left pid resident
   shift
   left=$((deadline - SECONDS))
   [ $left -gt 0 ] || left=1
-  rm -f "$log.peak"
   (
     ulimit -v $((memory_gb * 1048576))
-    if [ -x /usr/bin/time ]; then
-      exec /usr/bin/time -f %M -o "$log.peak" timeout "$left" "$@"
+    exec setsid timeout "$left" "$@"
+  ) >"$log" 2>&1 &
+  pid=$!
+  peak_kb=0
+  over=""
+  while kill -0 $pid 2>/dev/null; do
+    resident=$(ps -o rss= -s $pid | awk '{ total += $1 } END { print total + 0 }')
+    [ "$resident" -gt $peak_kb ] && peak_kb=$resident
+    if [ "$resident" -gt $((memory_gb * 1048576)) ] && [ -z "$over" ]; then
+      over=1
+      kill -TERM $pid
     fi
-    exec timeout "$left" "$@"
-  ) >"$log" 2>&1
+    sleep 2
+  done
+  wait $pid
 }
 
 # Reason for a step that failed under limited, from its status and log.
 limit_reason() {
   local step=$1 log=$2 status=$3 peak
-  peak=$(tail -n 1 "$log.peak" 2>/dev/null | grep -E '^[0-9]+$')
-  peak=${peak:+, peak $(awk -v kb="$peak" 'BEGIN { printf "%.1f", kb / 1048576 }') GB resident}
+  peak=$(awk -v kb="$peak_kb" 'BEGIN { printf ", %.1f GB resident at the highest sample", kb / 1048576 }')
   if [ "$status" -eq 124 ]; then
     echo "$step stopped at the limit of $minutes minutes$peak"
-  elif grep -q -i -E "bad_alloc|out of memory|memory exhausted|cannot allocate memory" "$log"; then
-    echo "$step needed more than the limit of $memory_gb GB of virtual memory$peak"
+  elif [ -n "$over" ] || grep -q -i -E "bad_alloc|out of memory|memory exhausted|cannot allocate memory" "$log"; then
+    echo "$step needed more than the limit of $memory_gb GB$peak"
   else
     echo "$step$peak"
   fi
