@@ -855,13 +855,14 @@ Verilator library that ``gate_chip`` shares. ``gate_chip`` puts the 56-column
 periphery netlist into a chip of one core row (``GATE_ROWS`` sets another
 count) with that library in every position. In the layout periphery the
 end-of-column FIFO is one module, which Verilator builds once for its 56
-instances. Every process of ``gate_top`` may take 16 GB of virtual memory and
-the bench four hours. ``gate_chip`` is held to 8 GB per process and 30 minutes
-in all (``GATE_CHIP_GB`` and ``GATE_CHIP_MINUTES`` set other limits), so that
-it fails rather than crowd out other jobs. A bench that reaches a limit fails
-with the limit, the peak resident memory of its largest process and, for the
-build, the amount of C++ written and compiled by then. For the chip every C++
-file is compiled on its own at ``-O1``, because
+instances. Each step of ``gate_top`` may take 16 GB and the bench four hours.
+``gate_chip`` is held to 8 GB and 30 minutes (``GATE_CHIP_GB`` and
+``GATE_CHIP_MINUTES`` set other limits), so that it fails rather than crowd
+out other jobs. The memory of a step is the resident memory of all its
+processes, sampled every 2 s, and each process is also limited to as much
+virtual memory. A bench that reaches a limit fails with the limit, the highest
+sample and, for the build, the amount of C++ written and compiled by then.
+For the chip every C++ file is compiled on its own at ``-O1``, because
 Verilator would otherwise join the code into one file per build job. The
 matrix level (``omr_matrix``, ``omr_broadcast``, ``omr_column``,
 ``omr_column_head``, ``omr_edge_or``, ``omr_hit_or``) and the wrappers are RTL. Buffer depth, tag count and latency
