@@ -100,6 +100,17 @@ module tb_top #(
   `OMR_TB_TEST(token_loss)
   `OMR_TB_TEST(watchdog)
 
+  // LOSS BIT TIMING
+  // The matrix holds its loss bit for a whole crossing. The ring takes it in
+  // phase 7 behind the periphery's boundary register, which is a clock late
+  // but still sees the bit of the same crossing.
+  a_lost_held :
+  assert property (@(posedge clk) disable iff (!rst_n || awaiting_crossing) phase != 0 |-> $stable(u_dut.u_matrix.lost_o))
+  else omr_log::error($sformatf("matrix lost_o changes in phase %0d", phase));
+
+  c_lost_rises :
+  cover property (@(posedge clk) disable iff (!rst_n || awaiting_crossing) $rose(u_dut.u_matrix.lost_o));
+
   // PARAMETER RANGES
   int unsigned events_seen;
   int unsigned latency_seen;
