@@ -331,6 +331,7 @@ class omr_env;
       mark_triggered(item, event_in);
     end
     lost_flag.check_event(item, event_in, name);
+    model.learn_edges(item, event_in);
     model.event_latency_max = max_int(model.event_latency_max, event_in.trailer_crossing - item.d);
     model.done.push_back(item);
     learn(item);
@@ -703,6 +704,9 @@ class omr_env;
       if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
       entry.triggered = 1;
       entry.trig_l1id = item.l1id;
+      entry.trigger_event = item;
+      entry.read_order = model.events_checked;
+      entry.surely_triggered = !item.fuzzy && item.issue_ub <= model.expiry_launch(entry.m, 0);
       key = hit_key(entry.hits[0]);
       column = key >> 16;
       core_row = (key >> 8) & 8'hFF;
@@ -714,7 +718,8 @@ class omr_env;
           beat_ub = min_int(beat_ub, event_in.data_take[record.last_block] - TRAILER_TO_LANE);
       end
       entry.read_lb = slot + 25 + 2 * core_row + ahead;
-      entry.release_ub = beat_ub - (core_rows - core_row) - 1 - tree_depth(column);
+      entry.word_clocks = (core_rows - core_row) + 1 + tree_depth(column);
+      entry.release_ub = beat_ub - entry.word_clocks;
       if (item.timeout) entry.release_ub = item.close_ub + 16;
     end
   endfunction

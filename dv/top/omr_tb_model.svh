@@ -1,5 +1,6 @@
 // REFERENCE MODEL
 typedef class omr_entry;
+typedef class omr_exp_event;
 
 class omr_hit;
   int row;
@@ -38,6 +39,11 @@ class omr_entry;
   int assoc;  // 0 stays, 1 emptied by association, 2 may be emptied
   int assoc_lb;  // earliest crossing of a move that may empty it
   int assoc_free;  // first crossing whose edges find it emptied by association
+  omr_exp_event trigger_event;
+  int read_order;  // events received before its trigger, the order of reads in a core
+  bit surely_triggered;  // the trigger reached it before any expiry
+  int word_clocks;  // clocks from the read to the builder
+  omr_entry live_at_edge[$];  // entries its edge may have met
 endclass
 
 class omr_exp_event;
@@ -596,12 +602,19 @@ class omr_model;
     end
     if (entry.triggered) begin
       low  = floor_div(entry.read_lb + 1, PHASES);
-      high = floor_div(entry.release_ub + 1, PHASES);
+      high = floor_div(release_clock(entry) + 1, PHASES);
     end else begin
       low  = expiry_free(entry.m, 0);
       high = expiry_free(entry.m, 1);
     end
     if (entry.assoc == 2) low = min_int(low, entry.assoc_lb - 1);
+  endfunction
+
+  // The builder takes the record of a triggered entry no later than the
+  // close, which the tag and FIFO decisions of later events may have lowered.
+  function int release_clock(omr_entry entry);
+    if (entry.trigger_event == null || entry.trigger_event.timeout) return entry.release_ub;
+    return min_int(entry.release_ub, entry.trigger_event.close_ub - entry.word_clocks);
   endfunction
 
   function void allocate(omr_entry entry);
@@ -612,6 +625,7 @@ class omr_model;
       omr_entry other = region_live[entry.region][i];
       int low;
       int high;
+      if (other.alloc == 0) continue;
       release_bounds(other, low, high);
       if (high <= entry.m) continue;
       keep.push_back(other);
@@ -619,6 +633,7 @@ class omr_model;
       if (other.alloc == 1 && low > entry.m) certain++;
     end
     region_live[entry.region] = keep;
+    entry.live_at_edge = keep;
     if (possible < buffer_depth) entry.alloc = 1;
     else if (certain >= buffer_depth) entry.alloc = 0;
     else entry.alloc = 2;
@@ -636,6 +651,91 @@ class omr_model;
         if (low <= entry.m || other.alloc != 1) text = {text, $sformatf(" %0d to %0d", low, high)};
       end
       omr_log::debug(text);
+    end
+  endfunction
+
+  // EDGES SHOWN BY THE CHIP
+  // A hit of an open edge that appears anywhere was stored. An edge whose
+  // entry was certainly triggered by a complete event that shows none of its
+  // hits was lost. Either outcome stays counted as open, but it bounds the
+  // reads of the triggered entries its edge met, because a region gives up
+  // its triggered entries in the order of their triggers.
+  function void learn_edges(omr_exp_event item, omr_rx_event event_in);
+    bit complete = !event_in.empty && !event_in.truncated && !event_in.timeout && !event_in.stale && !item.fuzzy && !item.latency_fuzzy;
+    if (!entries_at.exists(item.n)) return;
+    foreach (entries_at[item.n][i]) begin
+      omr_entry entry = entries_at[item.n][i];
+      bit seen = 0;
+      bit plain = complete && entry.surely_triggered && entry.assoc == 0;
+      if (entry.alloc != 2 || entry.trigger_event != item) continue;
+      foreach (entry.hits[j]) begin
+        if (entry.hits[j].seen > 0) seen = 1;
+        if (entry.hits[j].moved != 0 || entry.hits[j].fuzzy) plain = 0;
+      end
+      if (!seen && !plain) continue;
+      entry.alloc = seen ? 1 : 0;
+      learn_edge(entry, seen);
+    end
+  endfunction
+
+  // Entries met by the edge of entry, outcome stored or lost. Held entries
+  // that may have been read are ordered by their reads, and the bound goes
+  // to the first ones read when the edge found room, or to the last ones
+  // when it did not.
+  function void learn_edge(omr_entry entry, bit stored);
+    omr_entry open[$];
+    int held = 0;
+    int count;
+    foreach (entry.live_at_edge[i]) begin
+      omr_entry other = entry.live_at_edge[i];
+      int low;
+      int high;
+      if (other.alloc == 0) continue;
+      release_bounds(other, low, high);
+      if (high <= entry.m) continue;
+      if (other.alloc == 2) return;
+      if (low > entry.m) held++;
+      else if (!other.triggered || !other.surely_triggered || other.assoc != 0) return;
+      else open.push_back(other);
+    end
+    open.sort(x) with (x.read_order);
+    if (stored) begin
+      count = held + open.size() - buffer_depth + 1;
+      omr_log::check(count <= open.size(), $sformatf("edge of crossing %0d in region %0d found room, although %0d entries were certainly held",
+                                                     entry.m, entry.region, held));
+      if (count > 0 && count <= open.size()) bound_reads(open[count-1], 1, PHASES * entry.m + PHASES - 2);
+    end else begin
+      count = held + open.size() - buffer_depth;
+      omr_log::check(count >= 0, $sformatf("edge of crossing %0d in region %0d was lost, although at most %0d entries can have been held",
+                                           entry.m, entry.region, held + open.size()));
+      if (count >= 0 && count < open.size()) bound_reads(open[count], 0, PHASES * entry.m + PHASES - 1);
+    end
+  endfunction
+
+  // An entry released on the edge that ends clock t is free for the edges of
+  // crossing floor((t+1)/8), so an edge of crossing m found it free exactly
+  // when it was read by clock 8m+6. A core reads the entries of one tag in
+  // region order and those of the next tag after it, so the bound holds for
+  // every entry of the core read before the pivot, or after it.
+  function void bound_reads(omr_entry pivot, bit read_before, int clock);
+    int region_row = pivot.region / region_cols;
+    int region_col = pivot.region % region_cols;
+    int first_row = region_row - region_row % 4;
+    int first_col = region_col - region_col % 4;
+    for (int i = 0; i < 16; i++) begin
+      int region = (first_row + i / 4) * region_cols + first_col + i % 4;
+      int later = (i > 4 * (region_row % 4) + region_col % 4) ? 1 : (i == 4 * (region_row % 4) + region_col % 4) ? 0 : -1;
+      if (!region_entries.exists(region)) continue;
+      foreach (region_entries[region][j]) begin
+        omr_entry other = region_entries[region][j];
+        int order;
+        if (!other.triggered || !other.surely_triggered || other.assoc != 0 || other.alloc != 1) continue;
+        order = (other.read_order > pivot.read_order) ? 1 : (other.read_order < pivot.read_order) ? -1 : later;
+        if (read_before && order <= 0) other.release_ub = min_int(other.release_ub, clock);
+        if (!read_before && order >= 0) other.read_lb = max_int(other.read_lb, clock);
+        omr_log::check(other.read_lb <= release_clock(other), $sformatf("entry of crossing %0d in region %0d: the edges its core took leave no clock for its read (%0d to %0d)",
+                                                                        other.m, region, other.read_lb, release_clock(other)));
+      end
     end
   endfunction
 
