@@ -303,7 +303,7 @@ survivor being the targeted row T06, which stands as a weakness of its test.
    * - M16
      - merge_tree
      - control
-     - ``omr_eoc_fifo.sv:170``
+     - ``omr_eoc_fifo.sv:174``
      - invert_if
      - ``if (push) begin``
 
@@ -521,11 +521,11 @@ The last run of the 7 targeted rows gave 6 killed, 1 survived.
    * - T04
      - merge_tree
      - control
-     - ``omr_eoc_fifo.sv:137``
+     - ``omr_eoc_fifo.sv:130``
      - ready_late
-     - ``state_d.ready = (state_d.fill != FILL_W'(DEPTH));``
+     - ``state_d.ready     = push ? ready_pushed : ready_popped;``
 
-       ``state_d.ready = (state_q.fill != FILL_W'(DEPTH));``
+       ``state_d.ready     = (fill_q != FILL_W'(DEPTH));``
      - merge_tree
      - killed (assertion)
    * - T05

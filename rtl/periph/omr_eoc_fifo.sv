@@ -108,21 +108,26 @@ module omr_eoc_fifo
   end
 
   // FILL LEVEL
-  always_comb begin
-    fill_d = fill_q;
-    if (push) begin
-      fill_d = fill_d + 1'b1;
-    end
-    if (pop) begin
-      fill_d = fill_d - (pair ? FILL_W'(2) : FILL_W'(1));
-    end
-  end
+  // The matrix meets this unit only by budget, so col_valid_i reaches the
+  // fill and ready flops as a select and never through the adder or the
+  // compare. Both outcomes are formed from flops and beat_ready_i.
+  logic [FILL_W-1:0] fill_popped;
+  logic [FILL_W-1:0] fill_pushed;
+  logic              ready_popped;
+  logic              ready_pushed;
+
+  assign fill_popped  = pop ? fill_q - (pair ? FILL_W'(2) : FILL_W'(1)) : fill_q;
+  assign fill_pushed  = fill_popped + 1'b1;
+  assign ready_popped = (fill_popped != FILL_W'(DEPTH));
+  assign ready_pushed = (fill_pushed != FILL_W'(DEPTH));
+  assign fill_d       = push ? fill_pushed : fill_popped;
 
   // A flush wins over a word moving on the same edge, on either side. The
   // matrix and the merge tree drop theirs on that edge too.
   always_comb begin
     state_d           = state_q;
     state_d.fill      = fill_d;
+    state_d.ready     = push ? ready_pushed : ready_popped;
     state_d.held      = beat_valid_o && !beat_ready_i;
     state_d.held_pair = pair;
     if (push) begin
@@ -134,7 +139,6 @@ module omr_eoc_fifo
     if (flush_i) begin
       state_d = STATE_RESET;
     end
-    state_d.ready = (state_d.fill != FILL_W'(DEPTH));
   end
 
   omr_tmr_reg #(
