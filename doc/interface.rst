@@ -1481,7 +1481,10 @@ along the matrix edge, up every column spine and in every core.
 
 Record data (stale flag, core row, region, column, hit map and ToT) is not
 protected. An upset there can change a record, but it cannot move a word into
-another event or stop the readout. The tags in the merge tree are triplicated,
+another event or stop the readout. The latency-buffer entries of a pixel
+region are not protected either: an upset of an entry's tag can put its hits
+into the event of another tag, and an upset of its state can hold the entry
+until the next reset. The tags in the merge tree are triplicated,
 because the builder ends an event on a record of another tag. The register
 file holds its own data storage.
 

@@ -20,20 +20,25 @@ Missed targets
 Failing tests
 -------------
 
-- Test ``top_dr1_tags_dry``: on seed 1 it leaves 572 possible losses open
-  against a limit of 34 for 3,434 hits checked, and 91 lost flags against a
-  limit of 14 for 280 events. Its 13 open empty flags are within their limit
-  of 14. The output falls behind by up to 263 crossings, so the release window
-  of a triggered entry spans the backlog of the block FIFO and an edge that
-  meets a full region cannot be judged. No hit or flag disagreed with the
+- Test ``top_dr1_tags_dry``: the model leaves too many outcomes open. On
+  seeds 1, 2 and 3 it leaves 208, 259 and 286 possible losses against a limit
+  of 35 or 36, and 80, 81 and 79 lost flags against 14. Open empty flags are
+  within the limit of 14 on seeds 1 and 2 and one over on seed 3. The output
+  falls behind by up to 263 crossings, and a triggered entry stays open across
+  a release window of about 27 crossings, from its earliest read to the
+  builder's take of its record. Deciding these edges needs two rules the
+  specification does not give: how many words the end-of-column FIFO and the
+  merge nodes hold, and that a core reads at its Readout order bound unless a
+  full end-of-column FIFO holds its column. No hit or flag disagreed with the
   model.
-- Test ``top_ecr_tags_flood``: on seed 1 it leaves 8 empty flags open against
-  a limit of 6 for 124 events, and 13 lost flags against a limit of 6. Its 17
-  possible losses are within their limit of 45. The tag decisions of the storm
-  fall within the close bounds of the events ahead of them, which the
-  specification bounds from above only through the lanes. The ECR was
-  executed while the tag pool was dry, and no hit or flag disagreed with the
-  model.
+- Test ``top_ecr_tags_flood``: on seeds 1, 2 and 3 it leaves 14, 10 and 11
+  lost flags open against a limit of 6, and 6, 9 and 6 empty flags against 6.
+  Possible losses (10, 7 and 13) are within their limit of 45. On one lane
+  the closes of the events ahead are bounded from above only by the lane
+  take, hundreds of crossings late, because the specification gives no upper
+  bound on when a block waiting in the formatter enters the block FIFO once a
+  lane frees a place. The ECR was executed while the tag pool was dry, and no
+  hit or flag disagreed with the model.
 
 Features not yet built
 ----------------------
@@ -119,6 +124,23 @@ Design weaknesses
   there can clear or set the flag of one event (specification, section
   Lost-hit flag). The design review accepts this, and no test or run injects
   such an upset.
+- The latency-buffer entries of a pixel region (state and tag) are not
+  protected. An upset of an entry's state into its unused code holds the
+  entry until the next reset, so the region has one entry fewer from then on,
+  and no assertion flags the code. An upset of the tag of a triggered entry
+  sends its hit into the event of the other tag. A bench with one flipped
+  state bit showed the held entry through 700 crossings and a flush.
+- The stale-wait counter of the core readout is one register, outside the
+  triplicated token state. An upset to 32 makes the core read its next entry
+  at once, flagged stale; an upset above 32 stretches the wait beyond the
+  specification's 32 crossings and fires ``a_wait_range``. The readout does
+  not hang.
+- The discriminator inputs are a false path, so the wire from a pixel's pin
+  to its first sampler stage has no bound in the layout. The instant at which
+  a pixel is sampled can drift from the specification's edge by that delay.
+  A ``set_max_delay -datapath_only`` bound is not written, and the comment
+  above the false path in the SDC still describes the design before the
+  sampler.
 - The stage-two enable of the discriminator sampler is one flop per region
   and not triplicated. An upset of it in the clock before the strobe keeps
   the previous crossing's sample in the four pixels of that region for one
@@ -208,11 +230,14 @@ Checks with reduced scope
   ``column``, ``token_upset``, ``bcast_upset`` and ``column_bcast_upset`` unit
   tests cover them. Its spine stations and pads are mapped from the core
   counts, but its other sites are written for 8 x 8 cores.
-- No test sees the clock in which the loss bit reaches the trigger manager.
-  The targeted mutant T06, which bypasses the periphery's boundary register
-  of the loss bit, survives ``top_buffer_fill``, because the bit is steady
-  for most of its crossing before the trigger manager takes it. It stands in
-  the mutant table as a weakness of that test.
+- The targeted mutant T06, which bypasses the periphery's boundary register
+  of the loss bit, survives ``top_buffer_fill`` and ``top_boundary`` with run
+  logs identical to the product's. The matrix changes its loss bit only on the
+  edge that starts phase 0 (the check ``a_lost_held`` of ``tb_top``), so the
+  ring reads the same bit in phase 7 with or without the register, which
+  serves only the timing budget of the column interface. No simulation can
+  tell the two apart, and eqy cannot prove it on the periphery alone, where
+  the loss input is free. It stands in the mutant table as a weakness.
 - ``top_boundary`` judges the token hand-over behind a held output by the
   contents, order and timing of events at the ports, not by the column's
   ready signal, and its loss cases rely on time-walk association being

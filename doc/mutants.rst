@@ -547,7 +547,7 @@ The last run of the 7 targeted rows gave 6 killed, 1 survived.
 
        ``.lost_i           (lost_i),``
      - top_buffer_fill
-     - weakness: no test or assertion checks in which clock the loss bit reaches the trigger manager, and the bit is steady long before the ring writes it
+     - weakness: equivalent in function: the matrix holds lost_o through each crossing (a_lost_held in tb_top), so the ring reads the same bit in phase 7 with or without the boundary register, which serves only the timing budget of the column interface and which eqy cannot prove on the periphery alone
    * - T07
      - sampler
      - control

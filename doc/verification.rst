@@ -116,6 +116,11 @@ model leaves as a possible loss, unless the hit may have moved by association,
 the latency or the configuration changed around it, or its entry may have
 expired before the trigger.
 
+The bench also checks, in every top-level test, that the matrix's loss bit
+changes only on the edge that starts phase 0 (``a_lost_held``), so the ring,
+which writes in phase 7, reads the bit of one crossing whatever register the
+bit passes on its way.
+
 The specification places the set of the ring after a latency write relative
 to the first clock in which the trigger manager sees the new value, but not
 that clock relative to the decision crossing ``d``. The write reaches the
@@ -271,6 +276,17 @@ entry before it had been taken, and a coalesced event that it had not. The
 model carries each such bound along the chain of closes, and fails the test
 when the bounds of an event cross. An outcome is counted open only when the
 bounds left by the specification and by the decisions before it allow both.
+
+The closes and buffer decisions the chip shows also narrow the release of a
+triggered entry. The entry is certainly free by the latest close of its event
+that those decisions still allow, less the clocks its word needs down the
+column and through the tree. An edge whose entry was certainly triggered, in
+a complete event that is not empty, truncated, timed out, stale or near a
+configuration change, was stored when any of its hits appears and lost when
+none does. A core reads its entries tag by tag in region order, so such an
+edge bounds the reads of the entries that core reads before and after it, and
+the test fails when those bounds cross. The edge itself is still counted as
+open.
 
 A leading edge that finds its region's buffer full under the latest releases
 but not under the earliest may or may not have been stored. Its hits are
