@@ -844,11 +844,36 @@ Notes on the set-up:
   pixel region's own M5 wire ran beside the pin ``bcast_i[125]``, so the
   core's router found no access point for it (DRT-0073).
 - The core, the matrix and the periphery use the platform's grid for macro
-  designs with at most four cuts in each via between the M1 and M2 rails.
-  The full arrays put 11 million V1 cuts on the mostly empty rails of the
-  core, and its detailed router grew past 17 GB in its first iteration.
-  With four cuts the core has 69,000 cuts in its grid and routes in about
-  7 GB.
+  designs with two changes. The vias between the M1 and M2 rails have at
+  most four cuts each, because the full arrays put 11 million V1 cuts on the
+  mostly empty rails of the core and its detailed router grew past 17 GB in
+  its first iteration. And the level's grid adds stripes on the layer above
+  each macro's power pins (M7 over the pixel regions and the periphery's
+  units, whose pins are M6, and M8 over the cores, whose pins are M7), with
+  one macro grid per pin layer joining the pins to them. The platform's
+  grid only joins M5 pins to M6 stripes, so the core's first complete route
+  left the VDD pins of all 16 regions unconnected (PSM-0069), and the
+  periphery's register files, with M4 pins, stopped its grid. The
+  periphery's grid takes about 9 minutes and 6 GB.
+- A unit's abstract writes an obstruction that continues a pin's own wire
+  along its track as part of the pin. The core's first complete route kept 32
+  end-of-line keep-out violations at the M5 pin ``tot_o[12]`` of every
+  region, whose own wire runs 0.05 um past the pin's end and which the
+  core's router took for a foreign shape. The abstract script is part of
+  the parent's key, not of the unit's, and ``make pnr`` writes a finished
+  unit's abstract again when the script changes.
+- The floorplan of each level that places macros (macro sites, pin sides and
+  any fixed cells) is a file of its own, ``syn/level_UNIT.tcl``, and only
+  that level's key hashes it.
+- The column's ready (``up_ready_o``) is a combinational function of
+  ``up_valid_i`` and the token flag, and all three pins are on the core's
+  top edge. The core's first complete route placed the three gates between
+  them about 280 um lower and missed setup by 57 ps there. The gates, found
+  by timing the paths, are now fixed in a row under a 30 um span in the
+  middle of the top edge, which holds their pins.
+- The periphery's four register files of the block FIFO sit in the row of
+  units near the merge root. The flow's macro placer had put them at the
+  far end of the strip, 10 mm from the event builder and formatter.
 - The end-of-column FIFO takes its column as a static input, so one hardened
   FIFO serves all 56 columns.
 - The core, the matrix and the periphery hold about 1 % of standard cells.
