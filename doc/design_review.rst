@@ -19,7 +19,8 @@ that covers it. A named test is a folder of the test directory and runs in
 ``make perf``, ``make synth``, ``make pnr`` or ``make gate`` with its figures
 in the performance note or the verification plan, or one of ``make lint``,
 ``make elab`` and ``make formal``, which run in CI. A row names the RTL a run
-was made on when it is not the present one. A covering test that is not yet
+was made on when it is not the present one, and a row that rests on a reading
+of the RTL or a check by hand says so. A covering test that is not yet
 built, or that fails, also stands in the known-issues list, and so does any
 part of a finding that no test or run covers.
 
@@ -42,8 +43,9 @@ part of a finding that no test or run covers.
        the broadcast, longer than the match latency. Each core asserts that no
        entry takes tag T after it passed token T.
      - ``omr_core_readout`` assertion ``a_no_match_after_token`` in every test
-       that builds the matrix, ``column`` and ``formal_sva_column_head`` (no
-       token before ``TOKEN_DELAY``), ``top_dr1`` (hits in the top core row in
+       that builds the matrix, ``column``, ``formal_sva_column_head`` and the
+       head proofs of ``make formal`` (no token before ``TOKEN_DELAY``),
+       ``top_dr1`` (hits in the top core row in
        bursts, a trigger in every crossing), ``top_dr1_tags_dry`` (the same
        storm unbroken, with the output behind and the tag pool dry, failing
        its open-outcome limits and listed in the known issues)
@@ -133,15 +135,18 @@ part of a finding that no test or run covers.
        matrix model at the column interface, calibrated against the RTL
        columns. Region targets run on RTL regions and on the RTL chip.
      - ``make perf``, not in CI. ``tb_perf_link`` runs ``design`` and
-       ``raised`` at full size on the present RTL, with the column delay
-       calibrated by the ``tb_perf_top`` run ``design_48x2`` of the same RTL.
-       The region targets come from ``tb_perf_buffer`` (a model, no RTL),
-       from ``tb_perf_region`` and from the ``tb_perf_top`` runs
-       ``design_8x8`` and ``raised_8x8``, all three on the RTL with the
-       lost-hit flag. The inefficiency of ``design_48x2`` has 6,000 of its
-       20,000 triggers and stays missed. At 192 x 224 only the short one-lane
-       run at 1.5 times the rate was made, so the region targets have no
-       cross-check there at the design point (known issues).
+       ``raised`` at full size on the present RTL but for the last change of
+       the end-of-column FIFO (known issues), with the column delay
+       calibrated by the ``tb_perf_top`` run ``design_48x2`` of the same RTL,
+       which has all its 20,000 triggers there (6,000 by ``make perf``, the
+       rest started by hand from its binary). The region targets come from
+       ``tb_perf_buffer`` (a model, no RTL), from ``tb_perf_region`` and from
+       the ``tb_perf_top`` runs ``design_8x8`` and ``raised_8x8``, all three
+       on the RTL with the lost-hit flag, before the sampler, the token
+       hand-over and the registered matrix boundary. At 192 x 224 only the
+       short one-lane run at 1.5 times the rate was made, on that same RTL,
+       so the region targets have no cross-check there at the design point
+       (known issues).
    * - R2-1
      - Association by index after the earlier entry was released and its slot
        reused: a small hit moves into an unrelated later crossing.
@@ -166,13 +171,11 @@ part of a finding that no test or run covers.
      - Each copy is a module kept through synthesis. ``make elab`` counts the
        copies after optimisation.
      - ``make elab`` (copies counted after flattening and optimisation, in
-       CI), ``make synth`` (three copies of every group in each netlist),
-       ``make gate`` (``gate_upset`` flips one copy of every group in the
-       periphery netlist, last run on a netlist from before the lost-hit
-       flag, see known issues). The periphery netlist of ``make synth`` is
-       from the RTL before the registered matrix boundary, so the
-       periphery's broadcast register has been counted by ``make elab``
-       only.
+       CI), ``make synth`` (three copies of every group in each netlist,
+       1,239 groups in the periphery), ``make gate`` (``gate_upset`` flips
+       one copy of each of the 1,239 groups, the periphery's broadcast
+       register among them, on the periphery netlist with the registered
+       matrix boundary, verification plan, section Gate level).
    * - R2-4
      - The expiry sweep moves one stamp per clock while regions look once per
        crossing, so swept stamps are missed and stale hits take a later tag.
@@ -348,7 +351,7 @@ part of a finding that no test or run covers.
        and ``one_lane_24x28`` (300 triggers) of ``tb_perf_top`` with the flag
        check (performance note). Both were run on the RTL with the lost-hit
        flag, before the sampler, the token hand-over and the registered
-       matrix boundary, and not again (known issues).
+       matrix boundary, and not again to completion (known issues).
    * - LF-4
      - The flag makes a region overflow visible but does not turn it into a
        truncation, so claiming the 1.5x clause met because losses are flagged
@@ -358,7 +361,9 @@ part of a finding that no test or run covers.
        the flag is reported as what it is.
      - known-issues entry with the region overflow at 1.5 times the rate,
        measured by ``make perf`` (``tb_perf_buffer`` run ``raised``, and the
-       ``tb_perf_top`` run ``raised_8x8`` on the RTL with the lost-hit flag)
+       ``tb_perf_top`` run ``raised_8x8`` on the RTL with the lost-hit flag,
+       before the sampler, the token hand-over and the registered matrix
+       boundary)
    * - LF-5
      - An upset of one ring bit, or of the loss bit in a region, core, column
        or edge register, can clear the flag of an event that misses a hit.
@@ -417,14 +422,18 @@ part of a finding that no test or run covers.
      - No change. The walk is inside the measured latency, because the link
        runs take a column delay calibrated on RTL columns. The token change
        adds a clock only where a token waits behind another at a holding core.
-     - ``make perf`` column calibration on the changed RTL (``tb_perf_top``
-       run ``design_48x2`` of section ``top``, 6,000 triggers, and
-       ``tb_perf_link`` run ``design`` of section ``link``): 9 of 12,000
+     - ``make perf`` column calibration, made on the present RTL but for the
+       last change of the end-of-column FIFO (known issues), by the
+       ``tb_perf_top`` run ``design_48x2`` of section ``top`` (6,000
+       triggers) and the ``tb_perf_link`` run ``design`` of section
+       ``link``. 9 of 12,000
        tokens of the 48-core columns came later than the link model's 120
        clocks, the latest by 5, so the link runs need 125 clocks against 126
        before, and the full-size link run at that delay gave 3,225 ns at the
-       99.9th percentile, as before (performance note). ``column`` and
-       ``column_cores`` check the hand-over clock by clock, and the drain
-       proof's progress
-       bound is 10 clocks for two stages (``formal_sva_column_drain``,
-       ``make formal``).
+       99.9th percentile, as before. The other 14,000 triggers of
+       ``design_48x2``, started by hand from the binary of ``make perf``,
+       had 3 of 28,000 such tokens late, the latest by 4 clocks, within the
+       125 (performance note). ``column`` and ``column_cores`` check the
+       hand-over clock by clock, and the drain proof's progress bound is 10
+       clocks for two stages (task ``fair2`` of ``make formal``, and
+       ``formal_sva_column_drain`` in simulation).

@@ -69,6 +69,18 @@ Features not yet built
   grid put 11 million V1 cuts on the mostly empty rails of the core and drove
   its detailed router past 17 GB, where the kernel stopped it, so the levels
   that place macros now use a grid with at most four cuts per via.
+- The end-of-column FIFO was changed after the runs that hold it: its column
+  valid now reaches the fill and ready flops only as a select. The synthesis
+  figures, ``gate_upset``, the periphery and chip runs of ``make perf`` and
+  the FIFO's layout are from the RTL before that change. A Yosys equivalence
+  check of the old and new module, made with the change, found them equal
+  clock for clock, but no make target repeats it.
+- The layout table of the performance note gives the nine macro runs under
+  the keys they finished with. Since then the abstract script has left the
+  key of a unit that places no macro, so ``make pnr`` on the present
+  checkout finds none of those runs and lays the macros out again. The RTL,
+  constraints and layout scripts of the pixel region and of the seven
+  macros other than the end-of-column FIFO are those of their runs.
 - The layout key hashes every file under ``rtl/include``, so a change of the
   simulation-only assertion macros changes the key of every unit and reruns
   its layout, although synthesis reads none of it.
@@ -242,6 +254,11 @@ Checks with reduced scope
   contents, order and timing of events at the ports, not by the column's
   ready signal, and its loss cases rely on time-walk association being
   enabled at reset and cover a buffer depth of 8 only.
+- No run times the interface between the matrix and the periphery, because
+  ``make pnr`` never joins them and each side is laid out against its own
+  port budgets. That every signal across it leaves a register and enters one
+  rests on a reading of the RTL against the boundary table of the
+  specification (section Column interface), not on a script.
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
   only, and ``make test`` runs the short ``top_large_short`` at that size
   (four triggers). ``make test-top`` was not run in this landing.
