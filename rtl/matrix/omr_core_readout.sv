@@ -43,6 +43,7 @@ module omr_core_readout
 
   token_state_t state_q;
   token_state_t state_d;
+  logic         state_seu;
 
   omr_tmr_reg #(
       .WIDTH($bits(token_state_t))
@@ -52,7 +53,7 @@ module omr_core_readout
       .en_i       (1'b1),
       .d_i        (state_d),
       .q_o        (state_q),
-      .corrected_o(seu_o)
+      .corrected_o(state_seu)
   );
 
   assign read_tag_o = state_q.tag;
@@ -116,7 +117,28 @@ module omr_core_readout
     end
   end
 
-  assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;
+  // READ STROBE
+  // The strobe leaves a flop to cut the path from the region's tag compare to
+  // its entry state, so a region releases a read entry one clock after the
+  // record. The held tag cannot change in that clock, so the region still
+  // selects the same entry.
+  logic [REGIONS_PER_CORE-1:0] read_d;
+  logic                        read_seu;
+
+  assign read_d = emit_record && !flush_i ? (REGIONS_PER_CORE'(1) << target) : '0;
+
+  omr_tmr_reg #(
+      .WIDTH(REGIONS_PER_CORE)
+  ) u_read (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .en_i       (1'b1),
+      .d_i        (read_d),
+      .q_o        (read_o),
+      .corrected_o(read_seu)
+  );
+
+  assign seu_o = state_seu || read_seu;
 
   // TOKEN HAND-OVER
   // A token is taken only while none is held, so the take and the column's
@@ -136,7 +158,7 @@ module omr_core_readout
     end else if (finish) begin
       state_d.hold = 1'b0;
     end else if (emit_record) begin
-      state_d.done = state_q.done | read_o;
+      state_d.done = state_q.done | read_d;
     end
   end
 
@@ -159,6 +181,9 @@ module omr_core_readout
 
   // ASSERTIONS
   `OMR_ASSERT(a_read_one, $onehot0(read_o), clk_i, rst_ni)
+  `OMR_ASSERT(a_read_after_record,
+              read_o != '0 |-> $past(emit_record && !flush_i) &&
+                  read_o == REGIONS_PER_CORE'(1) << $past(target), clk_i, rst_ni)
   `OMR_ASSERT(a_read_tagged, (read_o & ~tagged_i) == '0, clk_i, rst_ni)
   `OMR_ASSERT(a_wait_range, wait_q <= WAIT_W'(STALE_WAIT), clk_i, rst_ni)
   `OMR_ASSERT(a_own_stable_token,
