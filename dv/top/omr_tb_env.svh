@@ -686,7 +686,9 @@ class omr_env;
 
   // A core reads its entry for a tag no earlier than S + 25 + 2r + j, with
   // j words of the tag ahead in its column, and the word then needs a clock
-  // per core down to the FIFO and 1 + depth clocks to the builder. The beat
+  // per core down to the FIFO and 1 + depth clocks to the builder. The region
+  // releases the entry a clock after the read, so the release leads the
+  // builder by one clock less than the read. The beat
   // that holds the record is written no later than the close, and five
   // clocks before its data block enters the block FIFO unless the trailer
   // completes that block. The flush of a timed-out event releases its
@@ -718,7 +720,7 @@ class omr_env;
           beat_ub = min_int(beat_ub, event_in.data_take[record.last_block] - TRAILER_TO_LANE);
       end
       entry.read_lb = slot + 25 + 2 * core_row + ahead;
-      entry.word_clocks = (core_rows - core_row) + 1 + tree_depth(column);
+      entry.word_clocks = (core_rows - core_row) + tree_depth(column);
       entry.release_ub = beat_ub - entry.word_clocks;
       if (item.timeout) entry.release_ub = item.close_ub + 16;
     end

@@ -42,7 +42,7 @@ class omr_entry;
   omr_exp_event trigger_event;
   int read_order;  // events received before its trigger, the order of reads in a core
   bit surely_triggered;  // the trigger reached it before any expiry
-  int word_clocks;  // clocks from the read to the builder
+  int word_clocks;  // clocks from the release to the builder
   omr_entry live_at_edge[$];  // entries its edge may have met
 endclass
 

@@ -223,21 +223,37 @@ module tb_column;
   end
 
   // Releases and the stale-wait measurement. The target is taken before this
-  // edge's releases, as the readout saw it during the clock.
+  // edge's releases, as the readout saw it during the clock. A record taken
+  // in one clock reads its region in the next, unless a flush met the record,
+  // and the readout skips that region while its entry is still tagged.
   longint      wait_start      [CORE_ROWS];
   int          wait_region     [CORE_ROWS];
   bit          stale_seen      [CORE_ROWS];
   int unsigned stale_timed = 0;
+  bit          [REGIONS-1:0] read_expected[CORE_ROWS];
+  int unsigned reads_checked = 0;
 
   always @(posedge clk) begin
-    if (rst_n && core_rst_n) begin
+    if (!rst_n || !core_rst_n) begin
+      foreach (read_expected[row]) begin
+        read_expected[row] = '0;
+      end
+    end else begin
       for (int row = 0; row < CORE_ROWS; row++) begin
         int target;
+
+        check(read[row] == read_expected[row], $sformatf(
+              "row %0d read regions %b, expected %b from the record of the clock before",
+              row,
+              read[row],
+              read_expected[row]
+              ));
+        reads_checked += read_expected[row] != '0;
 
         target = -1;
         if (read_active[row]) begin
           for (int region = REGIONS - 1; region >= 0; region--) begin
-            if (find_tagged(row, region, read_tag[row]) >= 0) begin
+            if (find_tagged(row, region, read_tag[row]) >= 0 && !read_expected[row][region]) begin
               target = region;
             end
           end
@@ -267,8 +283,13 @@ module tb_column;
               entry[row][region][slot].used = 1'b0;
               released++;
             end
-            wait_region[row] = -2;
           end
+        end
+
+        read_expected[row] = '0;
+        if (own_valid[row] && own_ready[row] && !own_word[row].token) begin
+          read_expected[row][own_word[row].region] = !core_flush;
+          wait_region[row] = -2;
         end
       end
 
@@ -583,8 +604,8 @@ module tb_column;
   endfunction
 
   // UPSET INJECTION
-  // One copy of a core's token state or of the head pointers is flipped in
-  // mid-traffic. The voter must hide it and report one correction.
+  // One copy of a core's token state, read strobe or head pointers is flipped
+  // in mid-traffic. The voter must hide it and report one correction.
   int unsigned upsets = 0;
   int unsigned corrections = 0;
 
@@ -618,6 +639,32 @@ module tb_column;
           !g_row[2].u_readout.u_state.u_copy_c.value_q[bit_index];
     endcase
     upsets++;
+  endtask
+
+  // The copy is cleared while the strobe is set, so a voter that failed would
+  // leave the entry tagged.
+  task automatic upset_read();
+    int unsigned waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (read[0] == '0 && read[1] == '0 && read[2] == '0 && waited < 20000);
+    check(read[0] != '0 || read[1] != '0 || read[2] != '0,
+          "no core read a region for the read strobe upset");
+    if (read[0] != '0) begin
+      g_row[0].u_readout.u_read.u_copy_a.value_q =
+          g_row[0].u_readout.u_read.u_copy_a.value_q & ~read[0];
+      upsets++;
+    end else if (read[1] != '0) begin
+      g_row[1].u_readout.u_read.u_copy_b.value_q =
+          g_row[1].u_readout.u_read.u_copy_b.value_q & ~read[1];
+      upsets++;
+    end else if (read[2] != '0) begin
+      g_row[2].u_readout.u_read.u_copy_c.value_q =
+          g_row[2].u_readout.u_read.u_copy_c.value_q & ~read[2];
+      upsets++;
+    end
   endtask
 
   task automatic upset_head(int unsigned bit_index);
@@ -872,6 +919,10 @@ module tb_column;
         repeat (1000) @(negedge clk);
         upset_head(HEAD_LINE_BIT);
       end
+      begin
+        repeat (1500) @(negedge clk);
+        upset_read();
+      end
     join
     drain(40000);
     check_service();
@@ -966,6 +1017,7 @@ module tb_column;
     $display("flush: %0d flushes, %0d entries and %0d words dropped, met %0d queues, %0d holds,",
              flushes, flushed_entries, flushed_words, flush_met_queue, flush_met_hold);
     $display("  %0d stage words and %0d stalled outputs", flush_met_words, flush_met_stall);
+    $display("reads: %0d strobes checked against the records", reads_checked);
     finish_test($sformatf(
                 "column: %0d words, %0d tokens, %0d stale records (%0d timed), %0d upsets, %0d hand-overs (%0d directed)",
                 words_seen,
@@ -976,7 +1028,7 @@ module tb_column;
                 handovers_total(),
                 directed_handovers
                 ),
-                stale_timed != 0 && tokens_seen != 0 && flushes > 10 && flush_cleared == flushes &&
+                stale_timed != 0 && reads_checked != 0 && tokens_seen != 0 && flushes > 10 && flush_cleared == flushes &&
                     directed_handovers == 5 &&
                     flushed_entries != 0 && flushed_words != 0 && flush_met_queue != 0 &&
                     flush_met_hold != 0 && flush_met_words != 0 && flush_met_stall != 0);
