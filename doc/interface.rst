@@ -637,9 +637,10 @@ one end token per tag, in broadcast order, no earlier than ``TOKEN_DELAY``
 clocks after the broadcast. Every region writes a matched tag within that
 delay. The token passes the cores from core row 0 to the last. A core that
 holds token ``T`` emits, one per clock, a record for every region with an entry
-tagged ``T``, in region order, releasing each entry as it is read. It waits at
-the lowest-numbered tagged entry that is not yet readable, and passes the token
-on after its last record.
+tagged ``T``, in region order. It waits at the lowest-numbered tagged entry
+that is not yet readable, and passes the token on after its last record. The
+region releases a read entry on the edge that ends the clock after the one in
+which its record leaves the core.
 
 Each column therefore delivers, per tag, records sorted by core row and then
 region, followed by the token. The end-of-column FIFO adds the column index,
@@ -1464,8 +1465,9 @@ along the matrix edge, up every column spine and in every core.
      - broadcast tap (trigger valid and tag, ``flush``), tag queue, queue
        pointers and delay line
    * - core
-     - timing fields of the broadcast register, readout token state, column
-       stage valid bits, token flag and tag of both entries
+     - timing fields of the broadcast register, readout token state, read
+       strobe register, column stage valid bits, token flag and tag of both
+       entries
    * - end-of-column FIFO
      - pointers, fill level, ready, held beat, token flag and tag of every
        stored word
@@ -1485,7 +1487,10 @@ another event or stop the readout. The latency-buffer entries of a pixel
 region are not protected either: an upset of an entry's tag can put its hits
 into the event of another tag, and an upset of its state can hold the entry
 until the next reset. The tags in the merge tree are triplicated,
-because the builder ends an event on a record of another tag. The register
+because the builder ends an event on a record of another tag. The read strobe
+from a core to its regions is triplicated as well. A strobe lost to an upset
+would leave a read entry tagged after its token has passed, and its hits would
+join the next event of that tag. The register
 file holds its own data storage.
 
 The setup fields of the broadcast (``tot_limit``, ``tw_enable``,

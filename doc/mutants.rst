@@ -193,11 +193,11 @@ survivor being the targeted row T06, which stands as a weakness of its test.
    * - M03
      - column
      - data
-     - ``omr_core_readout.sv:119``
+     - ``omr_core_readout.sv:128``
      - const_step
-     - ``assign read_o = emit_record ? (REGIONS_PER_CORE'(1) << target) : '0;``
+     - ``assign read_d = emit_record && !flush_i ? (REGIONS_PER_CORE'(1) << target) : '0;``
 
-       ``assign read_o = emit_record ? (REGIONS_PER_CORE'(2) << target) : '0;``
+       ``assign read_d = emit_record && !flush_i ? (REGIONS_PER_CORE'(2) << target) : '0;``
      - column
      - killed (check)
    * - M06
@@ -511,7 +511,7 @@ The last run of the 7 targeted rows gave 6 killed, 1 survived.
    * - T03
      - column
      - control
-     - ``omr_core_readout.sv:126``
+     - ``omr_core_readout.sv:148``
      - take_held
      - ``assign token_take_o = token_valid_i && !state_q.hold;``
 
