@@ -260,7 +260,8 @@ takes it and writes the header, and a run is one entry. A triggered entry may
 be free from the clock in which its core can first read it, ``S + 25 + 2r + j``
 for core row ``r`` with ``j`` records of its tag ahead in the column, and is
 certainly free once the builder can have taken its record, less the clocks
-the word needs down the column and through the tree. The builder takes the
+the word needs down the column and through the tree, plus the clock from the
+read to the release. The builder takes the
 record no later than the close, and five clocks before the data block it
 completes enters the block FIFO. An entry that association empties is free
 from the crossing after the one in which its small hits and the large hit
