@@ -44,23 +44,26 @@ Features not yet built
 ----------------------
 
 - ``make pnr`` has not signed off every level on the present RTL, so its
-  release rule is not met. All nine macros (the pixel region and the
-  periphery's eight) meet the sign-off rule. The core failed, the matrix
-  waits for it, and the periphery run had only started when this landing
-  closed (table in the performance note, section Layout).
-- The core's first complete detailed route on the present RTL fails three
-  rules. It misses setup at WC by 57 ps after global routing, on the
-  feed-through from ``up_valid_i`` to ``up_ready_o``: both pins sit on the
-  core's top edge, but the readout logic between them was placed about
-  280 um lower, so 250 ps of the path are wire. A fix needs either a
-  registered ready on the column bus, whose extra clock of hand-over goes
-  into the specification, the drain proof, the column benches and the link
-  model, or a placement of that logic at the top edge. The route left 32
-  end-of-line keep-out violations on M5 at bottom-edge pins of two pixel
-  regions (``region_tot``), and the final report found the VDD pins of all
-  16 regions unconnected to the core's grid (PSM-0069). None was traced in
-  this landing, because a change of the core's layout would have stopped the
-  layout and statistics runs that were under way.
+  release rule is not met. The layout cache was lost with the machine, and
+  the runs were started again. Seven macros finished and meet the sign-off
+  rule with the same figures as their earlier runs: the pixel region, the
+  end-of-column FIFO, the merge node, the register file, the event builder,
+  the formatter and the lanes. The trigger manager's detailed route was
+  stopped by the kernel at 9.4 GB while the core routed beside it, and the
+  loss sum, the core, the matrix and the periphery had not finished when this
+  landing closed. Their runs resume from the flow's last finished stage.
+- The core on the RTL before the registered read strobe missed setup at WC
+  by 83 ps after global routing, twice with the same figure, on one path:
+  the token state's tag into the region's tag compare (527 ps inside the
+  region), the core's target select, and the read strobe back into the
+  region's entry state (474 ps of setup inside it), with a long wire across
+  the core. The read strobe now leaves a triplicated flop, so a region
+  releases a read entry one clock after its record (specification, section
+  Readout order). No layout of the core has finished with this change. The
+  earlier faults of the core's route (the feed-through to ``up_ready_o``, the
+  end-of-line violations at region pins and the unconnected region power
+  pins) were fixed in the layout set-up, and no complete route has shown
+  whether the fixes hold.
 - Two faults of the layout set-up were found and fixed in this landing. The
   router of the core found no access point for a pin of a pixel region
   (DRT-0073), because the region's own M5 wire ran beside the pin, so every
@@ -71,16 +74,18 @@ Features not yet built
   that place macros now use a grid with at most four cuts per via.
 - The end-of-column FIFO was changed after the runs that hold it: its column
   valid now reaches the fill and ready flops only as a select. The synthesis
-  figures, ``gate_upset``, the periphery and chip runs of ``make perf`` and
-  the FIFO's layout are from the RTL before that change. A Yosys equivalence
-  check of the old and new module, made with the change, found them equal
-  clock for clock, but no make target repeats it.
-- The layout table of the performance note gives the nine macro runs under
-  the keys they finished with. Since then the abstract script has left the
-  key of a unit that places no macro, so ``make pnr`` on the present
-  checkout finds none of those runs and lays the macros out again. The RTL,
-  constraints and layout scripts of the pixel region and of the seven
-  macros other than the end-of-column FIFO are those of their runs.
+  figures, ``gate_upset`` and the periphery and chip runs of ``make perf``
+  are from the RTL before that change. A Yosys equivalence check of the old
+  and new module (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` after
+  mapping the memory to flops) proved all 3,186 compared signals equal clock
+  for clock, and a planted change of the ready compare made it fail. No make
+  target repeats it, because it needs the old module.
+- The chip runs of ``make perf`` are from the RTL before the registered read
+  strobe of the core, which releases a read entry one clock later. The
+  region runs do not include the core. The chip's buffer rule holds an entry
+  until its record crosses the column interface, at least two clocks after
+  the read, so the change is below the resolution of that rule, but the runs
+  were not repeated to completion on the present RTL.
 - The layout key hashes every file under ``rtl/include``, so a change of the
   simulation-only assertion macros changes the key of every unit and reruns
   its layout, although synthesis reads none of it.
@@ -119,6 +124,9 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
+- ``.ci/run`` was last timed on a loaded machine (``make test`` 68 minutes
+  beside layout and statistics runs), so the half-hour aim on an idle
+  eight-core machine is not shown.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

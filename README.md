@@ -73,12 +73,12 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
-lane beside it. The last landing's CI run on a clean clone with an empty
-HOME passed in 906 s (15 minutes) on an eight-core machine. With the tests
-and mutants added since, it took 1,956 s (33 minutes) on the same machine
-while layout runs held eight threads and four statistics runs of
-`make perf` ran beside it, with `make test` the longest lane at 1,802 s.
-It has not been timed on an idle machine with the present tests. Every target runs even after another
+lane beside it. On the present main, a run on a clean clone with an empty HOME passed
+on an eight-core machine while layout runs held seven threads and
+statistics and model builds ran beside it. `make test` was the longest
+lane at 4,068 s (68 minutes), and `make mutants` took 2,354 s. It has not
+been timed on an idle machine, so the half-hour aim is not shown.
+Every target runs even after another
 has failed, and the run fails if any of them did. `make perf` installs SciPy
 from PyPI for the loss model.
 
