@@ -462,10 +462,10 @@ Not run
 - ``scripts/perf.sh`` was not run as a whole on the present RTL. Its
   ``top`` section built the chip binaries, and the segments were started
   from them by hand with its plusargs.
-- The ``region`` and ``buffer`` sections were not run again on the present
-  RTL. The ``buffer`` bench compiles no RTL module. The ``region`` bench
-  compiles the pixel region, whose allocation and buffer rule the sampler
-  did not change, but its figures are from the RTL with the lost-hit flag.
+- The ``buffer`` section was not run again, because its bench compiles no
+  RTL module. The ``region`` section was run again on the present RTL
+  (``make perf`` section ``region``) and gave the figures of the table
+  exactly, with every loss of the RTL matched by the buffer rule.
 
 Simulation build and speed
 --------------------------
