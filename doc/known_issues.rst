@@ -46,9 +46,11 @@ Features not yet built
 - ``make pnr`` has not signed off every level on the present RTL, so its
   release rule is not met. The layout cache was lost with the machine, and
   the runs were started again. Seven macros finished and meet the sign-off
-  rule with the same figures as their earlier runs: the pixel region, the
-  end-of-column FIFO, the merge node, the register file, the event builder,
-  the formatter and the lanes. The trigger manager's detailed route was
+  rule: the pixel region, the end-of-column FIFO, the merge node, the
+  register file, the event builder, the formatter and the lanes. All but the
+  end-of-column FIFO, whose RTL changed, gave the cells and slacks of their
+  earlier runs. The FIFO has 6,560 cells (6,537 before), +833 ps of setup
+  at WC and +16 ps of hold at BC. The trigger manager's detailed route was
   stopped by the kernel at 9.4 GB while the core routed beside it, and the
   loss sum, the core, the matrix and the periphery had not finished when this
   landing closed. Their runs resume from the flow's last finished stage.
