@@ -130,7 +130,10 @@ asynchronous input is ``discriminator_i``.
   instant), so a change in phases 0 to 5 of crossing ``n`` is seen in crossing
   ``n`` and a change in phase 6 or 7 first in crossing ``n+1``. A change inside
   the setup and hold window of the sampling instant may be seen in either
-  crossing, but every flop of the pixel sees the same value.
+  crossing, but every flop of the pixel sees the same value. The instant is
+  the clock edge at stage one of the sampler less the wire delay from the
+  pin, which is at most 800 ps (the tolerance of the sampling instant). The
+  clock insertion delay moves every pixel alike and is not part of it.
 - ``lane_word_o`` changes on the clock edge that starts phase 0 and holds for
   the crossing.
 

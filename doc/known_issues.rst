@@ -157,12 +157,14 @@ Design weaknesses
   at once, flagged stale; an upset above 32 stretches the wait beyond the
   specification's 32 crossings and fires ``a_wait_range``. The readout does
   not hang.
-- The discriminator inputs are a false path, so the wire from a pixel's pin
-  to its first sampler stage has no bound in the layout. The instant at which
-  a pixel is sampled can drift from the specification's edge by that delay.
-  A ``set_max_delay -datapath_only`` bound is not written, and the comment
-  above the false path in the SDC still describes the design before the
-  sampler.
+- The tolerance of the sampling instant (800 ps from a pixel's pin to its
+  first sampler stage) is bounded in the SDC per level: 200 ps inside the
+  pixel region and 600 ps in the core up to the region's pins. The core's
+  share ends at the pin of the region's timing model, so the sum holds only
+  as far as that model's setup on the pin stands for the region's own wire.
+  Above the core the flow places the pins on the die edge, so the matrix
+  does not bound that stand-in wire. No layout on this SDC has yet shown the
+  bound met.
 - The stage-two enable of the discriminator sampler is one flop per region
   and not triplicated. An upset of it in the clock before the strobe keeps
   the previous crossing's sample in the four pixels of that region for one

@@ -37,15 +37,38 @@ if { $reset_sync } {
 }
 set io_max [expr {0.4 * $period}]
 
-# The discriminator is asynchronous to clk and reaches only the first stage
-# of the pixel sampler, whose second stage absorbs a metastable sample. A
-# change near the edge only moves the crossing in which it is seen, so the
-# port is a false path for setup and hold. The rule holds as well while a
-# discriminator still reaches the hit logic directly.
+# The discriminator is asynchronous to clk, and its only load is the first
+# stage of the pixel sampler, so it has no hold relation to the clock and a
+# change at the edge only moves the crossing in which it is seen. Hold is left
+# untimed for that reason. The wire from the pin to the first stage shifts the
+# instant at which the pixel is sampled, so its maximum delay is bounded by
+# the tolerance of the sampling instant, 800 ps, with the clock latency of
+# the stage ignored (the -datapath_only of other tools), because the tree
+# moves every pixel alike. Where the pixel region is hardened, the region
+# takes 200 ps of it from its pins to the stage and its parent the rest up to
+# the region's pins. Above the core the flow can place the discriminator pins
+# only on the die edge, millimetres from the cores, where the chip has a bump
+# over each pixel, so that stand-in wire is not bounded.
+set sample_tolerance 800
+set region_share 200
 set async_inputs [get_ports -quiet discriminator_i*]
 if { [llength $async_inputs] > 0 } {
   set data_inputs [delete_from_list $data_inputs $async_inputs]
-  set_false_path -from $async_inputs
+  set_false_path -hold -from $async_inputs
+  set design [current_design]
+  set regions [get_cells -quiet -filter "ref_name == omr_pixel_region" *]
+  if { $design eq "omr_pixel_region" } {
+    set_max_delay $region_share -ignore_clock_latency -from $async_inputs
+  } elseif { $design eq "omr_core" && [llength $regions] > 0 } {
+    set region_pins [get_pins -of_objects $regions \
+      -filter "direction == input && name =~ discriminator_i*"]
+    set_max_delay [expr {$sample_tolerance - $region_share}] -ignore_clock_latency \
+      -from $async_inputs -to $region_pins
+  } elseif { $design eq "omr_core" } {
+    set_max_delay $sample_tolerance -ignore_clock_latency -from $async_inputs
+  } else {
+    set_false_path -setup -from $async_inputs
+  }
 }
 
 # A core's row and an end-of-column FIFO's column are tied to constants by

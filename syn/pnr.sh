@@ -32,6 +32,14 @@ harden() {
   }
   home=$PNR_CACHE/omr_$unit/$key
 
+  # PNR_UNITS, where given, names the units that may start a run, so that a
+  # level can wait for RTL still being changed while its children run.
+  if [ -n "${PNR_UNITS:-}" ] && [ ! -f "$home/finished" ] &&
+    ! grep -qw "$unit" <<<"$PNR_UNITS"; then
+    echo "pnr $unit: FAILED (not in PNR_UNITS, and run $key has not finished)"
+    return 1
+  fi
+
   # The input list names each macro with its key.
   inputs=$(python3 "$OMR_ROOT/scripts/pnr_key.py" --list "$unit") || {
     echo "pnr $unit: FAILED (no input list)"
