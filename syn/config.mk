@@ -21,7 +21,7 @@ export SYNTH_CANONICALIZE_TCL = $(OMR_ROOT)/syn/keep_units.tcl
 # reset port is asynchronous. The other units take their reset from the
 # synchronizer of their parent, so the SDC times that port like a data input.
 # OMR_SKEW_ALLOWANCE (ps) is the part of a neighbour's clock arrival that the
-# SDC does not share with the unit, smaller for the periphery's macros.
+# SDC does not share with the unit, smaller where the parent repairs hold.
 # The pixel region's neighbours are flops of the core, whose tree is balanced
 # to the region's clock pins and whose own cells repair hold on the nets
 # between them, so its allowance covers the region's own tree (71 to 87 ps
@@ -35,7 +35,7 @@ export OMR_SKEW_ALLOWANCE := 200
 ifeq ($(OMR_UNIT),pixel_region)
 OMR_SKEW_ALLOWANCE := 50
 else ifneq ($(filter $(OMR_UNIT),$(OMR_PERIPHERY_MACROS)),)
-OMR_SKEW_ALLOWANCE := 100
+OMR_SKEW_ALLOWANCE := 30
 endif
 ifeq ($(OMR_UNIT),core)
 export VERILOG_TOP_PARAMS = BUFFER_DEPTH 8

@@ -108,9 +108,12 @@ if { [llength $leaf_pins] > 0 } {
 # difference, so the minimum input delay is the clock-to-output time less
 # the allowance, and hold on the inputs is closed inside the unit for the
 # whole window. The allowance is 200 ps for the core and the matrix, whose
-# leaves spread over 174 ps at BC in the core's last layout run, 100 ps for
-# the periphery's macros, which sit side by side under one small parent tree,
-# and 50 ps for the pixel region, whose parent repairs the nets to it
+# leaves spread over 174 ps at BC in the core's last layout run, and 50 ps
+# for the pixel region, whose parent repairs the nets to it. The periphery's
+# macros take 30 ps, so their minimum input delay is their own leaf clock:
+# at 100 ps hold repair nearly doubled the small ones (1,558 buffers in a
+# merge node of 3,501 cells), and the periphery strip has room to repair the
+# nets between macros itself, through their timing models
 # (OMR_SKEW_ALLOWANCE, set by the configuration).
 # The minimum output delay is the same window seen from the sender, so an
 # output may change as early as its receiver assumes and the receiver, not
