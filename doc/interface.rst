@@ -653,19 +653,23 @@ region. The event builder closes events strictly in trigger order.
 We count the readout of a tagged crossing in clocks from its issue slot ``S``
 (phase 2, see Issue slots and run entries). The column heads see the trigger in
 clock ``S + 9`` and offer its token from clock ``S + 25``, and not before the
-clock after the token ahead of it left. A core takes a token only in a clock in
-which it holds none, and then in the clock it is offered, so the ready it shows
-upstream for a token depends on its own state and the incoming word alone.
-From the next clock it emits its records and then its token, one word per
-clock, and every word moves down one core per clock. A core with ``n`` records
-for a tag therefore offers the token to the core below no earlier than
-``2 + n`` clocks after it took it.
+clock after the token ahead of it left. The ready that a core's column stage
+shows upstream is the same for records and tokens: it holds no token and its
+skid buffer has room. Both come from flops of the core, so the ready never
+depends on the incoming valid or word. A token is taken in a clock in which it
+is offered and the ready is high. From the next clock the core emits its
+records and then its token, one word per clock, and every word moves down one
+core per clock. A core with ``n`` records for a tag therefore offers the token
+to the core below no earlier than ``2 + n`` clocks after it took it.
 
 A token offered to a core that still holds the token ahead of it waits in the
-stage above. If it is first offered in clock ``o`` and the core passes the held
-token to its column stage in clock ``f``, it waits ``f + 1 - o`` clocks and is
-taken in clock ``f + 1``, never in ``f`` itself. A core therefore passes at most
-one token every two clocks.
+stage above. If the core passes the held token to its column stage in clock
+``f``, the waiting token is taken in clock ``f + 1`` when the skid buffer has
+room then, and otherwise in the first later clock in which it has room. It is
+never taken in ``f`` itself, so a core passes at most one token every two
+clocks. The skid buffer holds two words and the stage below drains one per
+clock while its own ready is high, so a token waits for room only while the
+column below is held by another core or by the end-of-column FIFO.
 
 This bounds every word of a tag in a column. A word from core row ``r`` that
 has ``j`` words of the same tag ahead of it in its column enters the
@@ -739,6 +743,12 @@ the interface registers add to a signal's path.
      - periphery correction register, then the monitor register of the
        register file
      - 1
+   * - ``up_ready_o`` of a core, to the core above
+     - token-hold flag of the core readout and skid valid bit of the column
+       stage (both voted), never the incoming valid or word
+     - valid bits and entries of the column stage above, or the column head's
+       token queue
+     - none
 
 .. list-table:: ``col_word_t``
    :header-rows: 1

@@ -12,10 +12,9 @@ module omr_column_stage
     input  logic                  up_valid_i,
     input  col_word_t             up_word_i,
     output logic                  up_ready_o,
-    // a token from above, offered to the core readout
-    output logic                  token_valid_o,
+    // a token from above, taken by the core readout
+    output logic                  token_take_o,
     output logic      [TAG_W-1:0] token_tag_o,
-    input  logic                  token_take_i,
     // words of this core
     input  logic                  own_valid_i,
     input  col_word_t             own_word_i,
@@ -28,23 +27,21 @@ module omr_column_stage
 );
 
   // INPUT SELECT
-  // A token from above never enters the skid buffer. The readout takes it and
-  // sends its own token after its records. The readout takes a token only
-  // while hold_i is low, so for a token word up_ready_o follows the hold flops,
-  // the valid flops above and up_word_i.token, and no region path reaches it.
-  logic      up_token;
+  // A token from above never enters the skid buffer, the readout takes it and
+  // sends its own token after its records. The ready comes from the hold and
+  // skid flops alone, for records and tokens alike, so no path enters the core
+  // at up_valid_i or up_word_i and leaves it at up_ready_o.
   logic      skid_valid;
   logic      skid_ready;
   col_word_t skid_word;
 
-  assign up_token = up_valid_i && up_word_i.token;
-  assign token_valid_o = up_token;
+  assign up_ready_o = !hold_i && skid_ready;
+  assign token_take_o = up_valid_i && up_word_i.token && up_ready_o;
   assign token_tag_o = up_word_i.tag;
 
   assign skid_valid = hold_i ? own_valid_i : (up_valid_i && !up_word_i.token);
   assign skid_word = hold_i ? own_word_i : up_word_i;
   assign own_ready_o = hold_i && skid_ready;
-  assign up_ready_o = up_word_i.token ? token_take_i : (!hold_i && skid_ready);
 
   // SKID BUFFER
   // The token flag and the tag decide where a word goes, so they sit in the
@@ -85,8 +82,8 @@ module omr_column_stage
   end
 
   `OMR_ASSERT(a_own_needs_hold, !own_valid_i || hold_i, clk_i, rst_ni)
-  `OMR_ASSERT(a_take_needs_token, !token_take_i || token_valid_o, clk_i, rst_ni)
-  `OMR_ASSERT(a_take_needs_free, !token_take_i || !hold_i, clk_i, rst_ni)
+  `OMR_ASSERT(a_take_needs_free, !token_take_o || !hold_i, clk_i, rst_ni)
+  `OMR_ASSERT(a_take_skid_room, !token_take_o || skid_ready, clk_i, rst_ni)
   `OMR_ASSERT(a_up_stable, up_valid_i && !up_ready_o && !flush_i |=> up_valid_i && $stable
                            (up_word_i), clk_i, rst_ni)
   `OMR_ASSERT(a_flush_empties, flush_i |=> !down_valid_o, clk_i, rst_ni)

@@ -132,9 +132,8 @@ module omr_core
 
   // READOUT AND COLUMN STAGE
   logic                  hold;
-  logic                  token_valid;
-  logic      [TAG_W-1:0] token_tag;
   logic                  token_take;
+  logic      [TAG_W-1:0] token_tag;
   logic                  own_valid;
   col_word_t             own_word;
   logic                  own_ready;
@@ -158,9 +157,8 @@ module omr_core
       .read_o       (region_read),
       .match_i      (region_match),
       .match_tag_i  (region_match_tag),
-      .token_valid_i(token_valid),
+      .token_take_i (token_take),
       .token_tag_i  (token_tag),
-      .token_take_o (token_take),
       .hold_o       (hold),
       .own_valid_o  (own_valid),
       .own_word_o   (own_word),
@@ -176,9 +174,8 @@ module omr_core
       .up_valid_i   (up_valid_i),
       .up_word_i    (up_word_i),
       .up_ready_o   (up_ready_o),
-      .token_valid_o(token_valid),
+      .token_take_o (token_take),
       .token_tag_o  (token_tag),
-      .token_take_i (token_take),
       .own_valid_i  (own_valid),
       .own_word_i   (own_word),
       .own_ready_o  (own_ready),

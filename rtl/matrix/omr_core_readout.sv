@@ -22,9 +22,8 @@ module omr_core_readout
     input  logic      [REGIONS_PER_CORE-1:0]                                   match_i,
     input  logic      [REGIONS_PER_CORE-1:0][            TAG_W-1:0]            match_tag_i,
     // column stage
-    input  logic                                                               token_valid_i,
+    input  logic                                                               token_take_i,
     input  logic      [           TAG_W-1:0]                                   token_tag_i,
-    output logic                                                               token_take_o,
     output logic                                                               hold_o,
     output logic                                                               own_valid_o,
     output col_word_t                                                          own_word_o,
@@ -141,17 +140,15 @@ module omr_core_readout
   assign seu_o = state_seu || read_seu;
 
   // TOKEN HAND-OVER
-  // A token is taken only while none is held, so the take and the column's
-  // up_ready_o come from the hold flops and the incoming word, never from a
-  // region's tagged_i. A token offered behind a held one is taken in the clock
-  // after the held token leaves. A flush drops the token and any read under way.
-  assign token_take_o = token_valid_i && !state_q.hold;
-
+  // The column stage takes a token only while none is held and its skid
+  // buffer has room, so a token offered behind a held one is taken no earlier
+  // than the clock after the held token leaves. A flush drops the token and
+  // any read under way.
   always_comb begin
     state_d = state_q;
     if (flush_i) begin
       state_d = '0;
-    end else if (token_take_o) begin
+    end else if (token_take_i) begin
       state_d.hold = 1'b1;
       state_d.tag  = token_tag_i;
       state_d.done = '0;
@@ -191,7 +188,8 @@ module omr_core_readout
               rst_ni)
   `OMR_ASSERT(a_flush_drops_token, flush_i |=> !hold_o && !own_valid_o && wait_q == '0, clk_i,
               rst_ni)
-  `OMR_ASSERT_KNOWN(a_take_known, token_take_o, clk_i, rst_ni)
+  `OMR_ASSERT(a_take_free, !token_take_i || !state_q.hold, clk_i, rst_ni)
+  `OMR_ASSERT_KNOWN(a_take_known, token_take_i, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Tags this core has passed and that were not broadcast again since. A match
