@@ -9,6 +9,7 @@ module omr_column_drain_harness
     parameter int unsigned INDEX_W = 4,  // record numbers per core, modulo
     parameter bit FAIR = 1'b0,  // no back-pressure and no idle token holder
     parameter int unsigned BOUND = 32,  // clocks a record may take, with FAIR set
+    parameter int unsigned TAKE_BOUND = 32,  // clocks an offered token may wait, with FAIR set
     parameter bit FLUSH = 1'b0  // flush_i empties the column
 ) (
     input logic                        clk_i,
@@ -16,7 +17,6 @@ module omr_column_drain_harness
     input logic                        head_offer_i,
     input logic [          STAGES-1:0] emit_i,         // a holder offers its next word
     input logic [          STAGES-1:0] finish_i,       // that word is its token
-    input logic [          STAGES-1:0] take_i,         // a holder takes a token it may take
     input logic                        down_ready_i,
     input logic [$clog2(STAGES+1)-1:0] watch_stage_i,  // held in reset
     input logic [         INDEX_W-1:0] watch_index_i   // held in reset
@@ -25,6 +25,7 @@ module omr_column_drain_harness
   localparam int unsigned STAGE_W = $clog2(STAGES + 1);
   localparam int unsigned RECORD_W = $clog2(MAX_RECORDS + 1);
   localparam int unsigned WAIT_W = $clog2(BOUND + 1);
+  localparam int unsigned TAKE_W = $clog2(TAKE_BOUND + 2);
 
   // RESET
   logic started_q = 1'b0;
@@ -92,9 +93,9 @@ module omr_column_drain_harness
   end
 
   // STAGES AND TOKEN HOLDERS
-  // A holder follows the hand-over rule of the core readout, sends at most
-  // MAX_RECORDS records and then its token, and keeps an offered word until
-  // it moves.
+  // A holder cannot refuse a token. The stage takes it whenever it is ready,
+  // and the holder then sends at most MAX_RECORDS records and its token on
+  // clocks of its own choosing. It keeps an offered word until it moves.
   logic      [STAGES-1:0]               hold_q;
   logic      [STAGES-1:0][   TAG_W-1:0] tag_q;
   logic      [STAGES-1:0][RECORD_W-1:0] place_q;
@@ -105,7 +106,6 @@ module omr_column_drain_harness
   logic      [STAGES-1:0]               own_token;
   col_word_t [STAGES-1:0]               own_word;
   logic      [STAGES-1:0]               own_ready;
-  logic      [STAGES-1:0]               token_valid;
   logic      [STAGES-1:0][   TAG_W-1:0] token_tag;
   logic      [STAGES-1:0]               token_take;
   logic      [STAGES-1:0]               finish;
@@ -123,7 +123,6 @@ module omr_column_drain_harness
 
     assign finish[stage] = own_valid[stage] && own_token[stage] && own_ready[stage];
     assign record_sent[stage] = own_valid[stage] && !own_token[stage] && own_ready[stage];
-    assign token_take[stage] = token_valid[stage] && (FAIR || take_i[stage]) && !hold_q[stage];
 
     omr_column_stage u_stage (
         .clk_i        (clk_i),
@@ -133,9 +132,8 @@ module omr_column_drain_harness
         .up_valid_i   (bus_valid[stage]),
         .up_word_i    (bus_word[stage]),
         .up_ready_o   (bus_ready[stage]),
-        .token_valid_o(token_valid[stage]),
+        .token_take_o (token_take[stage]),
         .token_tag_o  (token_tag[stage]),
-        .token_take_i (token_take[stage]),
         .own_valid_i  (own_valid[stage]),
         .own_word_i   (own_word[stage]),
         .own_ready_o  (own_ready[stage]),
@@ -301,6 +299,33 @@ module omr_column_drain_harness
     end
   end
 
+  // TOKEN WAIT
+  // Clocks in which a stage is offered a token and does not take it. The
+  // offered token stays on the bus until taken, so the count is the wait of
+  // one token.
+  logic [STAGES-1:0]             token_offer;
+  logic [STAGES-1:0][TAKE_W-1:0] take_wait_q;
+  logic                          take_wait_ok;
+
+  always_comb begin
+    take_wait_ok = 1'b1;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      token_offer[stage] = bus_valid[stage] && bus_word[stage].token;
+      if (FAIR && 32'(take_wait_q[stage]) > TAKE_BOUND) take_wait_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      take_wait_q <= '0;
+    end else begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (flush || !token_offer[stage] || token_take[stage]) take_wait_q[stage] <= '0;
+        else if (take_wait_q[stage] != '1) take_wait_q[stage] <= take_wait_q[stage] + 1'b1;
+      end
+    end
+  end
+
   // OUTPUT HANDSHAKE
   logic      out_waiting_q;
   col_word_t out_waiting_word_q;
@@ -342,6 +367,23 @@ module omr_column_drain_harness
           g_stage[stage].u_stage.u_skid.main_guard_q;
       {slot_word[stage][1].token, slot_word[stage][1].tag} =
           g_stage[stage].u_stage.u_skid.skid_guard_q;
+    end
+  end
+
+  // READY AND TAKE
+  // The ready shown upstream is taken from the holder flop and the skid valid
+  // bit alone, so it cannot follow the incoming valid or word.
+  logic [STAGES-1:0] ready_expect;
+  logic              ready_ok;
+  logic              take_ok;
+
+  always_comb begin
+    ready_ok = 1'b1;
+    take_ok  = 1'b1;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      ready_expect[stage] = !hold_q[stage] && !slot_valid[stage][1];
+      ready_ok = ready_ok && bus_ready[stage] == ready_expect[stage];
+      take_ok = take_ok && token_take[stage] == (token_offer[stage] && ready_expect[stage]);
     end
   end
 
@@ -387,11 +429,16 @@ module omr_column_drain_harness
         flow_ok = flow_ok && (32'(floor) < stage || floor == '0);
       end
       flow_ok = flow_ok && (hold_q[stage] || !offer_q[stage]);
-      flow_ok = flow_ok && 32'(place_q[stage]) <= MAX_RECORDS;
+      flow_ok = flow_ok && (32'(place_q[stage]) < MAX_RECORDS
+          || (32'(place_q[stage]) == MAX_RECORDS && (!offer_q[stage] || offer_token_q[stage])));
       if (stage > 0) flow_ok = flow_ok && expect_q[stage] == tag;
       if (STAGE_W'(stage) == watch_stage_q) flow_ok = flow_ok && sent_q[stage] == index;
     end
     flow_ok = flow_ok && head_tag_q == tag && watched_q == found;
+
+    // Without back-pressure the last stage gives its main entry on every
+    // clock, so its skid entry stays empty.
+    if (FAIR) flow_ok = flow_ok && !slot_valid[STAGES-1][1];
   end
 
   // Nothing survives a flush, and clearing all copies is no correction.
@@ -407,10 +454,23 @@ module omr_column_drain_harness
       assert (watch_ok);
       assert (watch_lost_ok);
       assert (progress_ok);
+      assert (take_wait_ok);
+      assert (ready_ok);
+      assert (take_ok);
       assert (stable_ok);
       assert (flow_ok);
       assert (flush_ok);
       assert (upset_ok);
+    end
+  end
+
+  // The worst cases of both bounds are reached.
+  if (FAIR) begin : g_worst_cover
+    always @(posedge clk_i) begin
+      if (rst_n) begin
+        c_take_worst : cover (token_take[0] && 32'(take_wait_q[0]) == TAKE_BOUND);
+        c_record_worst : cover (watch_leave && 32'(wait_q) == BOUND - 1);
+      end
     end
   end
 `else
@@ -426,6 +486,14 @@ module omr_column_drain_harness
               clk_i, rst_n)
   if (FAIR) begin : g_progress
     `OMR_ASSERT(a_progress, watched_q |-> wait_q < WAIT_W'(BOUND), clk_i, rst_n)
+    for (genvar stage = 0; stage < STAGES; stage++) begin : g_take_wait
+      `OMR_ASSERT(a_take_wait, 32'(take_wait_q[stage]) <= TAKE_BOUND, clk_i, rst_n)
+    end
+  end
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_ready
+    `OMR_ASSERT(a_up_ready, bus_ready[stage] == ready_expect[stage], clk_i, rst_n)
+    `OMR_ASSERT(a_token_take, token_take[stage] == (token_offer[stage] && ready_expect[stage]),
+                clk_i, rst_n)
   end
   `OMR_ASSERT(a_flow, flow_ok, clk_i, rst_n)
   `OMR_ASSERT(a_flush, flush_ok, clk_i, rst_n)

@@ -14,7 +14,6 @@ module tb_formal_sva_column_drain;
   int unsigned offer_percent;
   int unsigned emit_percent;
   int unsigned finish_percent;
-  int unsigned take_percent;
   int unsigned ready_percent;
 
   always #1 clk = ~clk;
@@ -34,22 +33,21 @@ module tb_formal_sva_column_drain;
       logic              head_offer;
       logic [STAGES-1:0] emit;
       logic [STAGES-1:0] finish;
-      logic [STAGES-1:0] take;
       logic              down_ready;
       logic [       3:0] watch_index = 4'($urandom);
 
       omr_column_drain_harness #(
-          .STAGES(STAGES),
-          .FAIR  (SETUP_FAIR[setup]),
-          .BOUND (10),
-          .FLUSH (SETUP_FLUSH[setup])
+          .STAGES    (STAGES),
+          .FAIR      (SETUP_FAIR[setup]),
+          .BOUND     (9),
+          .TAKE_BOUND(11),
+          .FLUSH     (SETUP_FLUSH[setup])
       ) u_harness (
           .clk_i        (clk),
           .flush_i      (flush),
           .head_offer_i (head_offer),
           .emit_i       (emit),
           .finish_i     (finish),
-          .take_i       (take),
           .down_ready_i (down_ready),
           .watch_stage_i(STAGE_W'(watch)),
           .watch_index_i(watch_index)
@@ -61,7 +59,6 @@ module tb_formal_sva_column_drain;
         for (int stage = 0; stage < STAGES; stage++) begin
           emit[stage]   <= $urandom_range(99) < emit_percent;
           finish[stage] <= $urandom_range(99) < finish_percent;
-          take[stage]   <= $urandom_range(99) < take_percent;
         end
         down_ready <= $urandom_range(99) < ready_percent;
         if (u_harness.rst_n && u_harness.out_fire) begin
@@ -80,7 +77,6 @@ module tb_formal_sva_column_drain;
     offer_percent = 50;
     emit_percent = 50;
     finish_percent = 30;
-    take_percent = 50;
     ready_percent = 50;
     while (cycle < CYCLES) begin
       @(posedge clk);
@@ -89,7 +85,6 @@ module tb_formal_sva_column_drain;
         offer_percent  = $urandom_range(100, 10);
         emit_percent   = $urandom_range(100, 10);
         finish_percent = $urandom_range(60, 5);
-        take_percent   = $urandom_range(100, 10);
         ready_percent  = $urandom_range(100, 10);
       end
     end
