@@ -703,12 +703,18 @@ Each harness checks the design against a small model of what it must carry.
    * - ``drain2`` to ``drain4``, ``flush2``, ``flush3``
      - two to four column stages with modelled token holders
      - tokens leave in the head's order, each once, a watched record leaves
-       unchanged and ahead of its token, and nothing survives a flush
+       unchanged and ahead of its token, each stage's ready and token take
+       follow its hold and skid flops, and nothing survives a flush
      - k-induction, depth 2
    * - ``fair2``
      - two column stages
-     - with no back-pressure a record leaves within 10 clocks
-     - k-induction, depth 16
+     - with no back-pressure a token is taken at most 11 clocks after it is
+       first offered, and a record leaves within 9 clocks
+     - k-induction, depth 20
+   * - ``fair2_cover``
+     - two column stages
+     - both bounds of ``fair2`` are reached
+     - cover, 24 clocks
    * - ``head3``, ``head4``, ``head8``, ``flushhead4``
      - column head with 3, 4 and 8 tags
      - a watched broadcast leaves as its end token, in order, no earlier than
@@ -745,6 +751,19 @@ Each harness checks the design against a small model of what it must carry.
      - a flush meets stored words and a full FIFO or node, and new words
        leave after it
      - cover
+
+The drain tasks model the token holders rather than the core readout. A holder
+cannot refuse a token, because its stage takes one whenever its own ready is
+high, and it then sends up to three records and its token on clocks of its own
+choosing. The periphery end takes words at will. In ``fair2`` and
+``fair2_cover`` every holder sends on every clock and the periphery end is
+always ready. The worst case of both bounds begins when the upper core takes
+token C while its token B still waits in its skid buffer, one clock after the
+lower core took token A. The lower core then holds A and B for three records
+each, which keeps the upper core's skid buffer full for 7 clocks, and the
+upper core passes C on 11 clocks after taking it. Token D, offered from the
+clock after C was taken, is taken 11 clocks later, and the first record of C
+leaves 9 clocks after it entered.
 
 In the flush tasks of the merge node the flush is a free input that reaches
 every FIFO and node on the same clock, as the periphery's flush copies do. No
