@@ -434,6 +434,8 @@ part of a finding that no test or run covers.
        ``design_48x2``, started by hand from the binary of ``make perf``,
        had 3 of 28,000 such tokens late, the latest by 4 clocks, within the
        125 (performance note). ``column`` and ``column_cores`` check the
-       hand-over clock by clock, and the drain proof's progress bound is 10
-       clocks for two stages (task ``fair2`` of ``make formal``, and
-       ``formal_sva_column_drain`` in simulation).
+       hand-over clock by clock, and the drain proof bounds progress for two
+       stages under the take-when-ready rule: a token is taken at most 11
+       clocks after it is first offered and a record leaves within 9 (task
+       ``fair2`` of ``make formal``, with ``fair2_cover`` reaching both worst
+       cases, and ``formal_sva_column_drain`` in simulation).

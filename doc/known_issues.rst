@@ -132,7 +132,8 @@ Features not yet built
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
-  its progress bound is proved for two stages only.
+  its progress bounds (a token taken at most 11 clocks after it is first
+  offered, a record out within 9 clocks) are proved for two stages only.
 - The flush proofs are unbounded for one merge node and for one end-of-column
   FIFO. Through three and four columns they are bounded like the order proofs,
   and two FIFOs into a node are proved to 10 clocks only, too few to fill a
