@@ -677,8 +677,9 @@ end-of-column FIFO no earlier than on the edge that ends clock
 ``S + 26 + CORE_ROWS + r + j``. The token counts as a word from core row
 ``CORE_ROWS - 1``, so the token of a column with ``N`` records of the event
 enters no earlier than on the edge that ends clock ``S + 25 + 2*CORE_ROWS + N``.
-A token waits at a core only behind the token of another tag, so both bounds
-are reached when no other tag is in the column.
+A token waits at a core only behind the token of another tag or for room in
+a skid buffer that the end-of-column FIFO holds full, so both bounds are
+reached when no other tag is in the column and the FIFO does not hold it.
 
 Column interface
 ~~~~~~~~~~~~~~~~

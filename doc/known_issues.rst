@@ -21,8 +21,11 @@ Failing tests
 -------------
 
 - Test ``top_dr1_tags_dry``: the model leaves too many outcomes open. On
-  seeds 1, 2 and 3 it leaves 208, 259 and 286 possible losses against a limit
-  of 35 or 36, and 80, 81 and 79 lost flags against 14. Open empty flags are
+  seeds 1, 2 and 3 it left 208, 259 and 286 possible losses against a limit
+  of 35 or 36, and 80, 81 and 79 lost flags against 14. On the RTL with the
+  column ready from the core's flops seed 1 leaves 212 and 82 (211 and 82
+  on the RTL just before that change), and seeds 2 and 3 were not run
+  again. Open empty flags are
   within the limit of 14 on seeds 1 and 2 and one over on seed 3. The output
   falls behind by up to 263 crossings, and a triggered entry stays open across
   a release window of about 27 crossings, from its earliest read to the
