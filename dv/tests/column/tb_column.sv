@@ -86,9 +86,8 @@ module tb_column;
   logic      [CORE_ROWS-1:0][REGIONS-1:0]             m_match;
   logic      [CORE_ROWS-1:0][REGIONS-1:0][ TAG_W-1:0] m_match_tag;
   logic      [CORE_ROWS-1:0]                          hold;
-  logic      [CORE_ROWS-1:0]                          token_valid;
-  logic      [CORE_ROWS-1:0][  TAG_W-1:0]             token_tag;
   logic      [CORE_ROWS-1:0]                          token_take;
+  logic      [CORE_ROWS-1:0][  TAG_W-1:0]             token_tag;
   logic      [CORE_ROWS-1:0]                          own_valid;
   col_word_t [CORE_ROWS-1:0]                          own_word;
   logic      [CORE_ROWS-1:0]                          own_ready;
@@ -136,9 +135,8 @@ module tb_column;
         .read_o       (read[row]),
         .match_i      (m_match[row]),
         .match_tag_i  (m_match_tag[row]),
-        .token_valid_i(token_valid[row]),
+        .token_take_i (token_take[row]),
         .token_tag_i  (token_tag[row]),
-        .token_take_o (token_take[row]),
         .hold_o       (hold[row]),
         .own_valid_o  (own_valid[row]),
         .own_word_o   (own_word[row]),
@@ -154,9 +152,8 @@ module tb_column;
         .up_valid_i   (bus_valid[row]),
         .up_word_i    (bus_word[row]),
         .up_ready_o   (bus_ready[row]),
-        .token_valid_o(token_valid[row]),
+        .token_take_o (token_take[row]),
         .token_tag_o  (token_tag[row]),
-        .token_take_i (token_take[row]),
         .own_valid_i  (own_valid[row]),
         .own_word_i   (own_word[row]),
         .own_ready_o  (own_ready[row]),
@@ -439,6 +436,34 @@ module tb_column;
     send_trigger(tag, issue);
   endtask
 
+  // A directed event over several cores. A late entry becomes readable
+  // late_clocks after the issue.
+  task automatic broadcast_rows(int unsigned tag, int unsigned rows[$], int unsigned regions[$],
+                                ready_e kinds[$], int unsigned late_clocks, output longint issue);
+    @(negedge clk);
+    issue = clock_count + 1;
+    foreach (regions[index]) begin
+      int slot;
+      slot = free_slot(rows[index], regions[index]);
+      entry[rows[index]][regions[index]][slot] = random_entry(tag, kinds[index], issue);
+      if (kinds[index] == READY_LATE) begin
+        entry[rows[index]][regions[index]][slot].ready_at = issue + late_clocks;
+      end
+      scheduled.push_back('{at: issue + 2, row: rows[index], region: regions[index], slot: slot});
+    end
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        for (int slot = 0; slot < NUM_TAGS; slot++) begin
+          if (entry[row][region][slot].used && !entry[row][region][slot].triggered &&
+              entry[row][region][slot].tag == tag) begin
+            expected.push_back(record_word(row, region, entry[row][region][slot]));
+          end
+        end
+      end
+    end
+    send_trigger(tag, issue);
+  endtask
+
   // COLUMN OUTPUT MONITOR
   col_word_t   held_word;
   bit          held = 1'b0;
@@ -573,28 +598,75 @@ module tb_column;
     end
   end
 
-  // HAND-OVER
+  // READY AND HAND-OVER
+  // The ready of every stage is checked against the bench's own count of the
+  // words in it and its own record of the held token.
   handover_t handover[CORE_ROWS];
+  stage_t    stage   [CORE_ROWS];
 
   always @(posedge clk) begin
     if (!rst_n || !core_rst_n) begin
       foreach (handover[row]) begin
         handover[row].holds   = 1'b0;
         handover[row].waiting = 1'b0;
+        handover[row].blocked = 0;
+        stage[row].words      = 0;
       end
     end else begin
       for (int row = 0; row < CORE_ROWS; row++) begin
+        bit room;
+        room = stage[row].words < 2;
+        check(hold[row] == handover[row].holds, $sformatf(
+              "core %0d hold %b, the model %b", row, hold[row], handover[row].holds));
+        stage[row] = stage_step(
+          stage[row],
+          row,
+          handover[row].holds,
+          bus_valid[row],
+          bus_word[row].token,
+          bus_ready[row],
+          own_valid[row],
+          own_ready[row],
+          bus_valid[row+1],
+          bus_ready[row+1],
+          core_flush
+        );
         handover[row] = handover_step(
           handover[row],
           row,
-          token_valid[row],
+          bus_valid[row] && bus_word[row].token,
           token_take[row],
           own_valid[row] && own_ready[row] && own_word[row].token,
+          room,
           core_flush
         );
       end
     end
   end
+
+  function automatic bit stages_full();
+    foreach (stage[row]) begin
+      if (stage[row].words != 2) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Every offer, nothing, a record or a token, met both values of the ready.
+  function automatic bit ready_covered();
+    for (int offer = 0; offer < 3; offer++) begin
+      for (int ready = 0; ready < 2; ready++) begin
+        int unsigned total;
+        total = 0;
+        foreach (stage[row]) total += stage[row].seen[offer][ready];
+        if (total == 0) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
 
   function automatic int unsigned handovers_total();
     int unsigned total;
@@ -726,11 +798,164 @@ module tb_column;
     end
   endtask
 
+  // HAND-OVER INTO A FULL STAGE
+  // The core holds the first token on a late record while the second token
+  // waits at it. The late record and the first token fill the core's stage,
+  // because the column below it stands still, so the second token is taken
+  // only in the first clock after the leave with room in the stage. With
+  // below_held a lower core holds an earlier token, otherwise the core is the
+  // last one and the column output stops. With above_second the core above
+  // has a record of the second tag instead, which waits at the holding core
+  // ahead of the second token, and the token then waits at the free core for
+  // room alone.
+  int unsigned full_stage_cases = 0;
+
+  task automatic handover_full_stage(int unsigned row, bit below_held, bit above_second);
+    int unsigned zero;
+    int unsigned first;
+    int unsigned second;
+    int unsigned rows            [$];
+    int unsigned regions         [$];
+    ready_e      kinds           [$];
+    longint      issue;
+    longint      late_at;
+    int unsigned handovers_before;
+    int unsigned late_before;
+    int unsigned room_before;
+    int unsigned waited;
+
+    handovers_before = handover[row].handovers;
+    late_before = handover[row].late;
+    room_before = handover[row].room_waits;
+    ready_period = 0;
+    ready_percent = 100;
+
+    // An earlier tag held by the core below, with records of the core above
+    if (below_held) begin
+      wait_tag_and_crossing(zero);
+      broadcast_rows(zero, '{row - 1, row - 1, row + 1, row + 1}, '{4, 10, 1, 14},
+                     '{READY_EARLY, READY_EARLY, READY_EARLY, READY_LATE}, 28 * PHASES, issue);
+      repeat (PHASES - 2) @(negedge clk);
+    end
+
+    // First tag: records of the core above, early ones and a late one of the core
+    wait_tag_and_crossing(first);
+    if (below_held) begin
+      broadcast_rows(first, '{row}, '{12}, '{READY_LATE}, 20 * PHASES, issue);
+    end else begin
+      broadcast_rows(first, '{row - 1, row - 1, row, row, row}, '{2, 9, 0, 5, 12},
+                     '{READY_EARLY, READY_EARLY, READY_EARLY, READY_EARLY, READY_LATE},
+                     20 * PHASES, issue);
+    end
+    late_at = issue + 20 * PHASES;
+    repeat (PHASES - 2) @(negedge clk);
+
+    // Second tag: records of the core and of the one below, after the hand-over
+    wait_tag_and_crossing(second);
+    rows = '{row, row};
+    regions = '{3, 7};
+    kinds = '{READY_EARLY, READY_EARLY};
+    if (row + 1 < CORE_ROWS) begin
+      rows.push_back(row + 1);
+      regions.push_back(5);
+      kinds.push_back(READY_EARLY);
+    end
+    if (above_second) begin
+      rows.push_back(row - 1);
+      regions.push_back(6);
+      kinds.push_back(READY_EARLY);
+    end
+    broadcast_rows(second, rows, regions, kinds, 0, issue);
+
+    // The second token, or the record ahead of it, waits at the holding core.
+    waited = 0;
+    while (!(hold[row] && bus_valid[row] && (above_second ? !bus_word[row].token :
+             handover[row].waiting)) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(hold[row] && read_tag[row] == TAG_W'(first) && bus_valid[row] &&
+          bus_word[row].tag == TAG_W'(second), $sformatf(
+          "no word of tag %0d waited at core %0d behind token %0d", second, row, first));
+    check(!below_held || hold[row+1], $sformatf(
+          "core %0d does not hold an earlier token below core %0d", row + 1, row));
+
+    // The column below stops before the late record, then the stage fills.
+    while (clock_count < late_at - 20) @(negedge clk);
+    check(hold[row] && stage[row].words == 0, $sformatf(
+          "core %0d stage holds %0d words before its late record", row, stage[row].words));
+    if (!below_held) begin
+      ready_percent = 0;
+    end
+    waited = 0;
+    while (hold[row] && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    check(!hold[row] && stage[row].words == 2 && (!below_held || hold[row+1]), $sformatf(
+          "core %0d hold %b with %0d words in its stage after its token left",
+          row,
+          hold[row],
+          stage[row].words
+          ));
+    if (above_second) begin
+      check(bus_valid[row] && !bus_word[row].token && !bus_ready[row], $sformatf(
+            "the record of core %0d does not wait at core %0d for room", row - 1, row));
+    end else begin
+      check(handover[row].waiting && handover[row].blocked >= 4, $sformatf(
+            "token %0d is not waiting at core %0d for room, %0d clocks blocked",
+            second,
+            row,
+            handover[row].blocked
+            ));
+    end
+
+    // With the record of the core above, one ready clock in four keeps the
+    // stage full when the second token arrives.
+    ready_percent = 100;
+    if (above_second) begin
+      ready_period = 4;
+      ready_step   = 0;
+    end
+    drain(4000);
+    ready_period = 0;
+
+    if (above_second) begin
+      check(handover[row].room_waits > room_before && handover[row].handovers == handovers_before,
+            $sformatf(
+            "core %0d: %0d clocks of token %0d waiting for room alone and %0d hand-overs",
+            row,
+            handover[row].room_waits - room_before,
+            second,
+            handover[row].handovers - handovers_before
+            ));
+    end else begin
+      check(handover[row].handovers == handovers_before + 1 &&
+                handover[row].late == late_before + 1, $sformatf(
+            "core %0d made %0d hand-overs, %0d of them late, expected one late",
+            row,
+            handover[row].handovers - handovers_before,
+            handover[row].late - late_before
+            ));
+    end
+    full_stage_cases++;
+  endtask
+
   // STIMULUS
+  // A nonzero ready_period replaces the random column ready by one ready
+  // clock in every ready_period clocks.
   int unsigned ready_percent = 100;
+  int unsigned ready_period = 0;
+  int unsigned ready_step = 0;
 
   always @(negedge clk) begin
-    col_ready = ($urandom_range(0, 99) < ready_percent);
+    if (ready_period != 0) begin
+      col_ready  = ready_step == 0;
+      ready_step = (ready_step + 1) % ready_period;
+    end else begin
+      col_ready = ($urandom_range(0, 99) < ready_percent);
+    end
   end
 
   task automatic wait_tag_and_crossing(output int unsigned tag);
@@ -816,6 +1041,73 @@ module tb_column;
           "%0d words after a flush that emptied the column", words_seen - words_before));
   endtask
 
+  task automatic check_entries();
+    check(
+        released - released_offset == words_seen - tokens_seen, $sformatf(
+        "%0d entries released for %0d records", released - released_offset, words_seen - tokens_seen
+        ));
+    for (int row = 0; row < CORE_ROWS; row++) begin
+      for (int region = 0; region < REGIONS; region++) begin
+        for (int slot = 0; slot < NUM_TAGS; slot++) begin
+          check(!entry[row][region][slot].used, $sformatf(
+                "entry left in core %0d region %0d", row, region));
+        end
+      end
+    end
+  endtask
+
+  task automatic display_ready();
+    int unsigned late;
+    int unsigned room_waits;
+    late = 0;
+    room_waits = 0;
+    foreach (handover[row]) begin
+      late += handover[row].late;
+      room_waits += handover[row].room_waits;
+    end
+    $display("ready: %0d hand-overs late for room, %0d clocks of tokens waiting for room alone",
+             late, room_waits);
+    for (int offer = 0; offer < 3; offer++) begin
+      int unsigned low;
+      int unsigned high;
+      string       offered;
+      low = 0;
+      high = 0;
+      case (offer)
+        0: offered = "nothing";
+        1: offered = "a record";
+        default: offered = "a token";
+      endcase
+      foreach (stage[row]) begin
+        low += stage[row].seen[offer][0];
+        high += stage[row].seen[offer][1];
+      end
+      $display("  %s offered: ready low %0d, high %0d clocks", offered, low, high);
+    end
+  endtask
+
+  // Only the hand-overs into a full stage, in the last core and in a middle
+  // one, then random traffic with back-pressure.
+  task automatic run_handover();
+    handover_full_stage(CORE_ROWS - 1, 1'b0, 1'b0);
+    handover_full_stage(CORE_ROWS - 1, 1'b0, 1'b1);
+    handover_full_stage(2, 1'b1, 1'b0);
+    handover_full_stage(CORE_ROWS - 2, 1'b1, 1'b0);
+    check_service();
+
+    ready_percent = 50;
+    random_traffic(EVENTS / 4, 8, 15, 0, 1);
+    ready_percent = 100;
+    drain(40000);
+    check_service();
+    check_entries();
+
+    display_ready();
+    finish_test($sformatf("column_handover: %0d words, %0d tokens, %0d full-stage cases",
+                          words_seen, tokens_seen, full_stage_cases),
+                full_stage_cases == 4 && tokens_seen != 0 && ready_covered());
+  endtask
+
   initial begin
     int unsigned tag;
     int unsigned stale_before;
@@ -823,6 +1115,10 @@ module tb_column;
     reset_model();
     release_reset(RESET_CLOCKS + 2);
     repeat (4) @(negedge clk);
+
+    if ($test$plusargs("handover")) begin
+      run_handover();
+    end
 
     // Tokens only, at the full trigger rate, with every tag in flight.
     ready_percent = 100;
@@ -927,8 +1223,10 @@ module tb_column;
     drain(40000);
     check_service();
 
-    // Flush behind a stalled column: tokens queued in the head, every stage
-    // full and cores holding tokens. Nothing may come out afterwards.
+    // Flush behind a stalled column: tokens queued in the head, stages full
+    // and cores holding tokens. Nothing may come out afterwards. A core takes
+    // a token only with room in its stage, so a column whose every stage
+    // filled before a token arrived holds none.
     ready_percent = 0;
     for (int index = 0; index < NUM_TAGS; index++) begin
       wait_tag_and_crossing(tag);
@@ -936,8 +1234,11 @@ module tb_column;
       repeat (PHASES - 2) @(negedge clk);
     end
     repeat (200) @(negedge clk);
-    check(bus_valid[0] && bus_valid[CORE_ROWS] && hold != '0,
-          "the stalled column did not fill before the flush");
+    check(bus_valid[0] && bus_valid[CORE_ROWS] && (hold != '0 || stages_full()), $sformatf(
+          "the stalled column did not fill before the flush, valid %b and hold %b",
+          bus_valid,
+          hold
+          ));
     flush_column();
     ready_percent = 100;
     expect_quiet(300);
@@ -1001,19 +1302,9 @@ module tb_column;
 
     check(corrections == upsets, $sformatf(
           "%0d corrections reported for %0d upsets", corrections, upsets));
-    check(
-        released - released_offset == words_seen - tokens_seen, $sformatf(
-        "%0d entries released for %0d records", released - released_offset, words_seen - tokens_seen
-        ));
-    for (int row = 0; row < CORE_ROWS; row++) begin
-      for (int region = 0; region < REGIONS; region++) begin
-        for (int slot = 0; slot < NUM_TAGS; slot++) begin
-          check(!entry[row][region][slot].used, $sformatf(
-                "entry left in core %0d region %0d", row, region));
-        end
-      end
-    end
+    check_entries();
 
+    display_ready();
     $display("flush: %0d flushes, %0d entries and %0d words dropped, met %0d queues, %0d holds,",
              flushes, flushed_entries, flushed_words, flush_met_queue, flush_met_hold);
     $display("  %0d stage words and %0d stalled outputs", flush_met_words, flush_met_stall);
@@ -1029,7 +1320,7 @@ module tb_column;
                 directed_handovers
                 ),
                 stale_timed != 0 && reads_checked != 0 && tokens_seen != 0 && flushes > 10 && flush_cleared == flushes &&
-                    directed_handovers == 5 &&
+                    directed_handovers == 5 && ready_covered() &&
                     flushed_entries != 0 && flushed_words != 0 && flush_met_queue != 0 &&
                     flush_met_hold != 0 && flush_met_words != 0 && flush_met_stall != 0);
   end

@@ -341,29 +341,55 @@ module tb_column_cores;
     end
   end
 
-  // SERVICE ORDER, HAND-OVER AND TOKEN DELAY
-  // A token taken on the edge of a flush is dropped by it.
+  // SERVICE ORDER, READY, HAND-OVER AND TOKEN DELAY
+  // A token taken on the edge of a flush is dropped by it. The ready of each
+  // core is checked against the bench's count of the words in its stage.
   longint    head_push_at[ MAX_TAGS];
   handover_t handover    [CORE_ROWS];
+  stage_t    stage       [CORE_ROWS];
 
   for (genvar row = 0; row < CORE_ROWS; row++) begin : g_probe
     always @(posedge clk) begin
-      if (rst_n && u_column.g_core[row].u_core.u_readout.token_take_o && clock_count != flush_edge
+      if (rst_n && u_column.g_core[row].u_core.u_readout.token_take_i && clock_count != flush_edge
           ) begin
         absorbed[row].push_back(u_column.g_core[row].u_core.u_readout.token_tag_i);
       end
       if (!u_column.g_core[row].u_core.u_readout.rst_ni) begin
         handover[row].holds   = 1'b0;
         handover[row].waiting = 1'b0;
+        handover[row].blocked = 0;
+        stage[row].words      = 0;
       end else begin
+        bit room;
+        room = stage[row].words < 2;
+        check(u_column.g_core[row].u_core.u_readout.hold_o == handover[row].holds, $sformatf(
+              "core %0d hold %b, the model %b",
+              row,
+              u_column.g_core[row].u_core.u_readout.hold_o,
+              handover[row].holds
+              ));
+        stage[row] = stage_step(
+          stage[row],
+          row,
+          handover[row].holds,
+          u_column.g_core[row].u_core.up_valid_i,
+          u_column.g_core[row].u_core.up_word_i.token,
+          u_column.g_core[row].u_core.up_ready_o,
+          u_column.g_core[row].u_core.u_readout.own_valid_o,
+          u_column.g_core[row].u_core.u_readout.own_ready_i,
+          u_column.g_core[row].u_core.down_valid_o,
+          u_column.g_core[row].u_core.down_ready_i,
+          u_column.g_core[row].u_core.u_readout.flush_i
+        );
         handover[row] = handover_step(
           handover[row],
           row,
-          u_column.g_core[row].u_core.u_readout.token_valid_i,
-          u_column.g_core[row].u_core.u_readout.token_take_o,
+          u_column.g_core[row].u_core.up_valid_i && u_column.g_core[row].u_core.up_word_i.token,
+          u_column.g_core[row].u_core.u_readout.token_take_i,
           u_column.g_core[row].u_core.u_readout.own_valid_o &&
                 u_column.g_core[row].u_core.u_readout.own_ready_i &&
                 u_column.g_core[row].u_core.u_readout.own_word_o.token,
+          room,
           u_column.g_core[row].u_core.u_readout.flush_i
         );
       end
@@ -457,6 +483,8 @@ module tb_column_cores;
     int unsigned words_before;
     pixel_cfg_t  data;
     int unsigned handovers = 0;
+    int unsigned late = 0;
+    int unsigned ready_checked = 0;
 
     clear_model();
     for (int row = 0; row < CORE_ROWS; row++) begin
@@ -652,8 +680,18 @@ module tb_column_cores;
     $display("flush: %0d flushes, %0d words dropped, %0d kept records, met %0d holds,", flushes,
              flushed_words, kept_records, flush_met_hold);
     $display("  %0d pending words and %0d stalled outputs", flush_met_words, flush_met_stall);
-    foreach (handover[row]) handovers += handover[row].handovers;
-    $display("hand-overs: %0d tokens taken the clock after a held one left", handovers);
+    foreach (handover[row]) begin
+      handovers += handover[row].handovers;
+      late += handover[row].late;
+    end
+    foreach (stage[row]) begin
+      for (int offer = 0; offer < 3; offer++) begin
+        ready_checked += stage[row].seen[offer][0] + stage[row].seen[offer][1];
+      end
+    end
+    $display("hand-overs: %0d tokens taken after a held one left, %0d of them late for room",
+             handovers, late);
+    $display("ready: %0d clocks checked against the stage model", ready_checked);
     finish_test($sformatf(
                 "column_cores: %0d words, %0d tokens, %0d reads, %0d hit-OR crossings, %0d lost",
                 words_seen,
@@ -665,7 +703,7 @@ module tb_column_cores;
                 tokens_seen != 0 && words_seen != tokens_seen && reads_checked != 0 &&
                     hit_or_checked != 0 && loss_high != 0 && flushes > 5 && flush_cleared == flushes &&
                     flushed_words != 0 && kept_records != 0 && flush_met_hold != 0 &&
-                    flush_met_stall != 0 && handovers != 0);
+                    flush_met_stall != 0 && handovers != 0 && ready_checked != 0);
   end
 
 endmodule

@@ -14,15 +14,18 @@ module tb_token_upset;
   localparam longint CYCLE_LIMIT = 2_000_000;
 
   // CLOCK AND RESET
+  // Reset falls one step after time zero, so the asynchronous clears see an
+  // edge. Without it a flop keeps its random start value until the first clock.
   logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
   int     phase = 0;
 
   always #5 clk = ~clk;
 
   initial begin
-    #1 $assertoff;
+    #1 rst_n = 1'b0;
+    $assertoff;
     repeat (RESET_CLOCKS) @(posedge clk);
     $asserton;
   end
@@ -77,13 +80,11 @@ module tb_token_upset;
   logic                                 head_seu;
   logic      [CORE_ROWS-1:0]            stage_seu;
   logic      [CORE_ROWS-1:0]            hold_q;
-  logic      [CORE_ROWS-1:0]            token_valid;
-  logic      [CORE_ROWS-1:0][TAG_W-1:0] token_tag;
   logic      [CORE_ROWS-1:0]            token_take;
+  logic      [CORE_ROWS-1:0][TAG_W-1:0] token_tag;
   logic      [CORE_ROWS-1:0]            own_valid = '0;
   col_word_t [CORE_ROWS-1:0]            own_word;
   logic      [CORE_ROWS-1:0]            own_ready;
-  logic      [CORE_ROWS-1:0]            take_enable;
 
   omr_column_head #(
       .NUM_TAGS(NUM_TAGS)
@@ -115,8 +116,6 @@ module tb_token_upset;
   for (genvar row = 0; row < CORE_ROWS; row++) begin : g_row
     bit own_taken;
 
-    assign token_take[row] = token_valid[row] && !hold_q[row] && take_enable[row];
-
     omr_column_stage u_stage (
         .clk_i        (clk),
         .rst_ni       (core_rst_n),
@@ -125,9 +124,8 @@ module tb_token_upset;
         .up_valid_i   (bus_valid[row]),
         .up_word_i    (bus_word[row]),
         .up_ready_o   (bus_ready[row]),
-        .token_valid_o(token_valid[row]),
+        .token_take_o (token_take[row]),
         .token_tag_o  (token_tag[row]),
-        .token_take_i (token_take[row]),
         .own_valid_i  (own_valid[row]),
         .own_word_i   (own_word[row]),
         .own_ready_o  (own_ready[row]),
@@ -138,7 +136,8 @@ module tb_token_upset;
     );
 
     // A holder keeps an offered word until it moves, then sends the next one
-    // and its own token last.
+    // and its own token last. The stage decides when a token is taken, and
+    // the holder loads it on that clock.
     always @(posedge clk) begin
       own_taken = own_valid[row] && own_ready[row];
       if (!core_rst_n) begin
@@ -156,6 +155,8 @@ module tb_token_upset;
           expected_tag = core_order[row].size() ? core_order[row].pop_front() : 999;
           check(token_tag[row] == TAG_W'(expected_tag), $sformatf(
                 "core %0d took token %0d, expected %0d", row, token_tag[row], expected_tag));
+          check(!hold_q[row], $sformatf("core %0d took token %0d while holding one", row,
+                                        token_tag[row]));
           hold_q[row] <= 1'b1;
           core_tag[row]     = token_tag[row];
           core_pending[row] = core_records[row][token_tag[row]];
@@ -293,9 +294,6 @@ module tb_token_upset;
   always @(negedge clk) begin
     col_ready = $urandom_range(0, 99) < ready_percent;
     evt_ready = $urandom_range(0, 99) < ready_percent;
-    for (int row = 0; row < CORE_ROWS; row++) begin
-      take_enable[row] = $urandom_range(0, 99) < 70;
-    end
   end
 
   // Column output in broadcast order, rows from the head down, then the token.
