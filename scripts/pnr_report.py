@@ -17,6 +17,8 @@ UNITS = ["pixel_region", "core", "matrix", "eoc_fifo", "merge_node", "trigger_ma
          "global_regs", "event_builder", "formatter", "lanes", "loss_sum", "periphery"]
 CORNER_CHECKS = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"),
                  ("WC", "recovery"), ("WC", "removal"), ("BC", "recovery"), ("BC", "removal")]
+# Levels that bound the wire from a discriminator pin to its first sampler stage
+SAMPLING_UNITS = ["pixel_region", "core"]
 HOLD_BUFFERS = re.compile(r"Inserted (\d+) hold buffers")
 
 
@@ -63,7 +65,9 @@ def read_unit(unit):
             raise Missing(f"unparsed line in {signoff.name}: {line!r}")
     if "nets" not in row:
         raise Missing(f"no routed-net line in {signoff.name}")
-    for check in CORNER_CHECKS:
+    checks = CORNER_CHECKS + ([("WC", "sampling"), ("BC", "sampling")]
+                              if unit in SAMPLING_UNITS else [])
+    for check in checks:
         if check not in slack:
             raise Missing(f"no {check[0]} {check[1]} slack in {signoff.name}")
     row["slack"] = slack
@@ -109,7 +113,9 @@ def passes(row):
     slack = row["slack"]
     return (row["routed"] == row["nets"] and row["drc"] == 0
             and slack[("WC", "setup")][0] >= 0 and slack[("BC", "hold")][0] >= 0
-            and slack[("WC", "recovery")][0] >= 0 and slack[("BC", "removal")][0] >= 0)
+            and slack[("WC", "recovery")][0] >= 0 and slack[("BC", "removal")][0] >= 0
+            and all(slack[(corner, "sampling")][0] >= 0 for corner in ("WC", "BC")
+                    if (corner, "sampling") in slack))
 
 
 def main():
@@ -118,7 +124,8 @@ def main():
     units = [name for name in arguments if name != "--rst"] or UNITS
     status = 0
     header = ("unit", "key", "cells", "hold buffers", "macros", "area um2", "util %", "routed",
-              "DRC", *(f"{corner} {check}" for corner, check in CORNER_CHECKS), "min", "GB",
+              "DRC", *(f"{corner} {check}" for corner, check in CORNER_CHECKS), "WC sampling",
+              "min", "GB",
               "sign-off")
     rows = []
     for unit in units:
@@ -132,10 +139,13 @@ def main():
         status |= verdict != "PASS"
         slacks = [f"{row['slack'][check][0]:.0f} ({row['slack'][check][1]:.0f})"
                   for check in CORNER_CHECKS]
+        sampling = row["slack"].get(("WC", "sampling"))
+        sampling = f"{sampling[0]:.0f} ({sampling[1]:.0f})" if sampling else "-"
         rows.append([unit, row["key"], f"{row['cells']:,}", str(row["hold_buffers"]),
                      str(row["macros"]), f"{row['area']:,.0f}",
                      f"{100 * row['utilization']:.1f}",
                      f"{row['routed']:,} of {row['nets']:,}", str(row["drc"]), *slacks,
+                     sampling,
                      f"{row['minutes']:.0f}", f"{row['peak_gb']:.1f}", verdict])
 
     # TABLE

@@ -63,4 +63,33 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+# SAMPLING INSTANT
+# The wire from a discriminator pin to the first sampler stage, or to the pin
+# of the pixel region that holds it, against the bound of the SDC. A level
+# that bounds it and has no such path has no line, which the report reads as
+# missing.
+set discriminators [get_ports -quiet discriminator_i*]
+if { [llength $discriminators] > 0 } {
+  foreach corner $::env(CORNERS) {
+    if { [catch {
+      set ends [find_timing_paths -from $discriminators -path_delay max -scenes $corner \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      if { [llength $ends] == 0 } {
+        error "no timed path from a discriminator pin"
+      }
+      set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
+      set total 0.0
+      foreach end $ends {
+        set slack [sta::time_sta_ui [$end slack]]
+        if { $slack < 0 } {
+          set total [expr { $total + $slack }]
+        }
+      }
+      puts $report [format "slack %s sampling worst %.1f total %.1f" $corner $worst $total]
+      puts $report [format "endpoints %s sampling %d" $corner [llength $ends]]
+    } message] } {
+      puts "signoff_report: $corner sampling: $message"
+    }
+  }
+}
 close $report
