@@ -122,7 +122,9 @@ reads the loss counter.
      - The pixel region enables stage two in the clock after the crossing
        strobe instead of the clock after the sampling instant.
    * - T03
-     - A core takes a token while it still holds one.
+     - A core takes a token while it still holds one. The row left the table
+       when the take moved from the core readout to the column stage, because
+       its line is gone. T08 and T09 follow the new lines.
    * - T04
      - The registered ready of the end-of-column FIFO is computed from the
        present fill instead of the next one, so it falls a clock late.
@@ -135,6 +137,12 @@ reads the loss counter.
    * - T07
      - Stage two of the sampler loads in the same clock as stage one, so the
        region counts the sample of the crossing before.
+   * - T08
+     - The column stage shows ready while its core holds a token, so a token
+       is taken while one is held.
+   * - T09
+     - The column stage takes a token while its skid buffer is full, although
+       its ready is low.
 
 A targeted row that survives stays in the table as a weakness of its test. We
 do not reshape the row to be killed. It is listed in ``dv/mutants/waivers.tsv``
