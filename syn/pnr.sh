@@ -56,8 +56,10 @@ harden() {
     WORK_HOME="$home" OMR_ROOT="$OMR_ROOT" OMR_PNR=1 OMR_UNIT="$unit" NUM_CORES="$cores"
     "${vars[@]}")
   local abstract=(run RUN_SCRIPT="$OMR_ROOT/syn/abstract.tcl" RUN_LOG_NAME_STEM=abstract)
-  local abstract_sum
+  local again=(run RUN_SCRIPT="$OMR_ROOT/syn/signoff_again.tcl" RUN_LOG_NAME_STEM=signoff_again)
+  local abstract_sum report_sum
   abstract_sum=$(sha256sum "$OMR_ROOT/syn/abstract.tcl" | cut -d ' ' -f 1)
+  report_sum=$(sha256sum "$OMR_ROOT/syn/signoff_report.tcl" | cut -d ' ' -f 1)
   mkdir -p "$home"
 
   # Two runs of one key would write the same folder, so the second stops.
@@ -67,6 +69,16 @@ harden() {
     return 1
   fi
   if [ -f "$home/finished" ]; then
+    # The report script is not in the key either, so a finished run whose
+    # report an older script wrote takes it again from its final layout.
+    if [ "$(cat "$home/signoff.sha256" 2>/dev/null)" != "$report_sum" ]; then
+      if ! "${flow[@]}" "${again[@]}" >>"$home/flow.log" 2>&1; then
+        echo "pnr $unit: FAILED (sign-off report of run $key), log $home/flow.log"
+        return 1
+      fi
+      echo "$report_sum" >"$home/signoff.sha256"
+      echo "pnr $unit: sign-off report of run $key written again"
+    fi
     # The abstract script is in the parent's key, not in the unit's, so when
     # it has changed the abstract is written again from the finished layout.
     if [ "$target" = generate_abstract ] &&
@@ -87,6 +99,7 @@ harden() {
   if "${flow[@]}" "$target" >>"$home/flow.log" 2>&1 &&
     { [ "$target" != generate_abstract ] || "${flow[@]}" "${abstract[@]}" >>"$home/flow.log" 2>&1; }; then
     echo "$abstract_sum" >"$home/abstract.sha256"
+    echo "$report_sum" >"$home/signoff.sha256"
     touch "$home/finished"
     echo "pnr $unit: run $key finished $(date +%T)"
   else
@@ -100,9 +113,10 @@ export -f harden
 # CRITICAL CHAIN
 # The pixel region, the core that places 16 of them and the matrix that
 # places 64 cores run one after the other.
-{ harden pixel_region generate_abstract "$chain_cores" &&
-  harden core generate_abstract "$chain_cores" &&
-  harden matrix finish "$chain_cores"; } &
+# Each run is a subshell of its own, so that its lock is let go when it ends.
+{ (harden pixel_region generate_abstract "$chain_cores") &&
+  (harden core generate_abstract "$chain_cores") &&
+  (harden matrix finish "$chain_cores"); } &
 chain=$!
 
 # PERIPHERY
