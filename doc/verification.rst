@@ -142,7 +142,7 @@ Boundary cases
 ~~~~~~~~~~~~~~
 
 ``top_boundary`` aims at the two-stage sampler, the registered loss path
-across the matrix boundary and the take-while-free hand-over. It leaves every
+across the matrix boundary and the token hand-over. It leaves every
 register at its reset value, so the latency is 500 crossings, ``tw_enable`` is
 set and four lanes run. No entry is read or expires while its case runs and
 every region serves one case only, so the test declares no pressure and leaves
@@ -181,6 +181,29 @@ checks can fail we ran it once with the model's ring shifted by a crossing
 (bit ``x`` taking the losses of ``x-1``), which failed with 31 errors, and once
 with the bench's sampling phase moved to 6 on top of that, which failed with
 over 3,000. Those changes were not kept. Coverage and the other parameter sets were not run.
+
+Column hand-over
+~~~~~~~~~~~~~~~~
+
+The column benches (``column``, ``column_cores``, ``core``, ``matrix``)
+count the words in every column stage from the words that enter and leave it,
+and keep their own view of which core holds a token. Every clock they require
+a stage's upstream ready to equal no token held and fewer than two words in
+the stage, whatever is offered, and the stage to be valid exactly when it
+holds a word. Their hand-over model takes a waiting token in the clock after
+the held one leaves when the stage has room, otherwise in the first later
+clock with room. ``column`` ends only after it has seen the ready high and
+low with nothing, a record and a token offered.
+
+``column_handover`` runs ``tb_column`` with four directed cases before its
+random traffic. In each a token arrives while its core still holds the token
+ahead and the core's stage fills behind a held output, with records of the
+core above and of the holding core on both sides of the tokens. The last core
+and two middle cores are covered, once with a record of the second tag
+waiting above the holding core. The test fails unless every case was
+reached and each hand-over was delayed by the full stage as the model
+expects. A copy of the RTL whose ready ignored the skid room and one whose
+ready followed ``up_valid_i`` both failed it.
 
 Broadcast output upsets
 ~~~~~~~~~~~~~~~~~~~~~~~
