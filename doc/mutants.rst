@@ -482,7 +482,10 @@ survivor being the targeted row T06, which stands as a weakness of its test.
 Targeted rows run
 ~~~~~~~~~~~~~~~~~
 
-The last run of the 7 targeted rows gave 6 killed, 1 survived.
+The last run of the 7 targeted rows gave 6 killed, 1 survived. T03 has left the
+table since, and T08 and T09 were run on their own
+(``scripts/mutants_run.sh T08 T09 M01 M03``) and were killed, together with
+the drawn rows M01 and M03, whose lines moved to 201 and 127.
 
 .. list-table::
    :header-rows: 1
@@ -516,16 +519,6 @@ The last run of the 7 targeted rows gave 6 killed, 1 survived.
        ``second_en_q <= bcast_i.bx_strobe;``
      - pixel_region
      - killed (assertion)
-   * - T03
-     - column
-     - control
-     - ``omr_core_readout.sv:148``
-     - take_held
-     - ``assign token_take_o = token_valid_i && !state_q.hold;``
-
-       ``assign token_take_o = token_valid_i;``
-     - column
-     - killed (check)
    * - T04
      - merge_tree
      - control
@@ -565,4 +558,24 @@ The last run of the 7 targeted rows gave 6 killed, 1 survived.
 
        ``end else if (first_en_i) begin``
      - pixel_region
+     - killed (check)
+   * - T08
+     - column
+     - control
+     - ``omr_column_stage.sv:38``
+     - ready_held
+     - ``assign up_ready_o = !hold_i && skid_ready;``
+
+       ``assign up_ready_o = skid_ready;``
+     - column
+     - killed (check)
+   * - T09
+     - column
+     - control
+     - ``omr_column_stage.sv:39``
+     - take_full
+     - ``assign token_take_o = up_valid_i && up_word_i.token && up_ready_o;``
+
+       ``assign token_take_o = up_valid_i && up_word_i.token && !hold_i;``
+     - column
      - killed (check)
