@@ -760,6 +760,42 @@ Every triplicated register kept its three copies through synthesis. The
 netlists hold 1,239 groups in the periphery, 79 in the spine, 45 in the
 column and five in the core.
 
+Port-to-port paths
+~~~~~~~~~~~~~~~~~~
+
+The core, the matrix and the periphery meet their neighbours only through
+port budgets or by abutment, so none of them may have a combinational path
+from an input port to an output port. For these units ``make synth`` lists
+every path from an input other than ``clk_i`` to an output with OpenSTA on
+the WC netlist, before the SDC is read, so that the false paths on the reset,
+the static inputs and the discriminator cannot hide one. The clear and preset
+arcs of the flops are left out, and a latch, which the search does not pass,
+fails the check like a path. The matrix is synthesized for
+this at 8 x 8 cores with ``omr_core`` black-boxed. The black box hides
+nothing, because a matrix path through a core would need a path from a core
+input to a core output, which the core's own check excludes. The arcs of a
+pixel region from ``read_tag_i`` to its outputs stay inside the core and are
+not seen at its ports.
+
+.. list-table:: Paths from an input port to an output port
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Result
+   * - core
+     - 84,424
+     - none
+   * - matrix, 8 x 8 cores black-boxed
+     - 62,993
+     - none
+   * - periphery
+     - 437,770
+     - none
+   * - core with the former combinational column ready
+     - 83,967
+     - ``up_valid_i`` and ``up_word_i.token`` to ``up_ready_o``, check fails
+
 Gate level
 ~~~~~~~~~~
 

@@ -25,6 +25,51 @@ foreach lib $libs {
 
 read_verilog $::env(OMR_NETLIST)
 link_design $top
+
+# PORT-TO-PORT PATHS
+# Every path from an input other than clk_i to an output is listed. The
+# search runs on the bare netlist before the SDC is read, so that no false
+# path on the reset, the static inputs or the discriminator hides an arc, and
+# each path is found unconstrained. The clear and preset arcs of the flops are
+# left off, because reset assertion reaches the outputs through the flops by
+# design. The search does not pass a latch, so every latch is listed as well.
+if { $corner eq "WC" && [info exists ::env(OMR_PORT_CHECK)] && $::env(OMR_PORT_CHECK) } {
+  sta::set_preset_clr_arcs_enabled 0
+  set inputs {}
+  foreach port [delete_from_list [all_inputs] [get_ports clk_i]] {
+    dict set inputs [get_full_name $port] $port
+  }
+  set paths_found 0
+  foreach path [find_timing_paths -from [dict values $inputs] -to [all_outputs] -unconstrained \
+      -group_path_count 1000000 -endpoint_path_count 1] {
+    set output [get_property $path endpoint]
+    set remaining $inputs
+    while { [dict size $remaining] > 0 } {
+      set paths [find_timing_paths -from [dict values $remaining] -to $output -unconstrained \
+        -group_path_count 1 -endpoint_path_count 1]
+      if { [llength $paths] == 0 } {
+        break
+      }
+      set start [get_full_name [get_property [lindex $paths 0] startpoint]]
+      if { ![dict exists $remaining $start] } {
+        error "port check: startpoint $start is no input port"
+      }
+      puts "ports path $start -> [get_full_name $output]"
+      dict unset remaining $start
+      incr paths_found
+    }
+  }
+  set latches [all_registers -level_sensitive -cells]
+  foreach latch $latches {
+    puts "ports latch [get_full_name $latch]"
+  }
+  if { $paths_found + [llength $latches] > 0 } {
+    puts "ports failed: $paths_found input-to-output paths, [llength $latches] latches"
+  } else {
+    puts "ports no input-to-output path"
+  }
+}
+
 read_sdc $::env(OMR_SDC)
 
 # WHOLE UNIT
