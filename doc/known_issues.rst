@@ -201,10 +201,6 @@ Checks with reduced scope
   pulses and dips inside a pulse come only from random traffic, not from the
   directed hits of other tests. Edges due while the chip is in reset are all
   driven in phase 0 of crossing 0.
-- The core's ``up_ready_o`` for a token word still depends combinationally on
-  ``up_valid_i`` and the token flag of ``up_word_i``, which come from the
-  column stage of the core above. The path crosses two core boundaries and is
-  timed only through the port budgets of the two cores.
 - ``make synth`` times every unit with the skew allowance of the matrix chain
   and a synchronized reset, because ``syn/synth.sh`` does not pass the
   per-unit settings of the layout configuration to the timing script. Its
