@@ -855,8 +855,13 @@ Notes on the set-up:
 - The minimum arrival at a data input is a flop's clock-to-output time at
   the fast corner (30 ps) less a skew allowance, relative to the unit's own
   clock at a leaf flop (the reference pin of the SDC). The allowance is
-  200 ps in the core and the matrix, 100 ps in the periphery's macros and
-  50 ps in the pixel region, whose parent repairs the nets to it. The first
+  200 ps in the core and the matrix, 30 ps in the periphery's macros and
+  50 ps in the pixel region, whose parent repairs the nets to it. At 100 ps
+  the periphery's macros took nearly as many hold buffers as logic cells
+  (1,558 in a merge node of 3,501 cells, 6,850 in the loss sum of 14,373),
+  so their minimum input delay is now their own leaf clock and the
+  periphery, whose strip has room between the macros, repairs hold on the
+  nets between them through their timing models. The first
   run of the region with 200 ps took 843 hold buffers for its 5,115 cells
   and missed hold and removal at BC by 9 ps and setup at WC by 0.5 ps. With
   50 ps it took 55 hold buffers and met setup with +10 ps, but the detailed
@@ -864,8 +869,14 @@ Notes on the set-up:
   repaired with 20 ps to spare (``HOLD_SLACK_MARGIN``). The
   earlier budget of 70 ps from the ideal edge lay inside the unit's own
   insertion delay, so hold repair buffered most input bits (8,029 hold
-  buffers in the core). The discriminator inputs are asynchronous and the
-  core row and column inputs are tied off, so all three are false paths. The
+  buffers in the core). The core row and column inputs are tied off and are
+  false paths. The discriminator inputs are asynchronous, so their hold is
+  not timed, but the wire from a pin to its first sampler stage is bounded
+  by the tolerance of the sampling instant (800 ps, specification, section
+  Clocking and reset): 200 ps inside the pixel region, and 600 ps in the
+  core from its pins to the region's pins. The sign-off report gives that
+  slack of both levels as ``WC sampling``. Above the core the flow can place
+  the pins only on the die edge, so the matrix does not bound them. The
   parent times the same paths again through the macro models, with the real
   arrival from its own clock tree, and repairs any hold left there.
 - Before clock-tree synthesis the asynchronous pins of the flops are not
@@ -901,12 +912,11 @@ Notes on the set-up:
 - The floorplan of each level that places macros (macro sites, pin sides and
   any fixed cells) is a file of its own, ``syn/level_UNIT.tcl``, and only
   that level's key hashes it.
-- The column's ready (``up_ready_o``) is a combinational function of
-  ``up_valid_i`` and the token flag, and all three pins are on the core's
-  top edge. The core's first complete route placed the three gates between
-  them about 280 um lower and missed setup by 57 ps there. The gates, found
-  by timing the paths, are now fixed in a row under a 30 um span in the
-  middle of the top edge, which holds their pins.
+- The column's ready (``up_ready_o``) of the core comes from its hold and
+  skid flops alone. It used to follow ``up_valid_i`` and the token flag,
+  and the core's first complete route missed setup by 57 ps on that
+  feed-through, whose three gates had then been fixed in a row under the
+  top edge. That placement is gone with the path.
 - The periphery's four register files of the block FIFO sit in the row of
   units near the merge root. The flow's macro placer had put them at the
   far end of the strip, 10 mm from the event builder and formatter.
