@@ -318,6 +318,40 @@ part of a finding that no test or run covers.
        cannot end an event this way.
      - ``event_builder`` (tag-mismatched beats, second record of a beat),
        ``top_token_loss``
+   * - D-4
+     - A core's column ready for a token word followed ``up_valid_i`` and the
+       token flag of ``up_word_i``, which come from the stage of the core
+       above, so a combinational path entered the core at one port and left
+       it at another, crossing two hardened boundaries. The core's first
+       complete route missed setup by 57 ps on it, and the plan forbids it.
+     - timing, path timed only by two port budgets
+     - The ready is no token held and room in the skid buffer for every
+       word, from the core's own flops, and a token is taken when it is
+       offered and the ready is high. ``make synth`` now fails the core, the
+       matrix and the periphery if any input port reaches an output port.
+     - ``column``, ``column_cores``, ``core`` (ready against the bench's own
+       count of stage words and held token every clock), ``column_handover``
+       (a token behind a held one into a full stage), ``token_upset``,
+       ``matrix_small``, task ``fair2`` of ``make formal`` and
+       ``formal_sva_column_drain`` (the ready as a function of hold and skid
+       state, take within 11 clocks), the mutants T08 and T09, and the port
+       check of ``make synth`` (no path in the core, the matrix at 8 x 8
+       cores or the periphery, and a planted feed-through found, performance
+       note). The core's layout on this RTL had not finished when this
+       landing closed (known issues).
+   * - D-5
+     - The discriminator inputs were a false path, so nothing bounded the
+       wire from a pixel's pin to its first sampler stage, and the
+       specification's sampling instant could drift by that delay.
+     - timing, sampling instant unbounded
+     - The specification gives a tolerance of 800 ps for the sampling
+       instant. The SDC bounds the wire at 200 ps inside the pixel region and
+       600 ps from the core's pins to the region's pins, without clock
+       latency, and leaves hold on the pins untimed because they are
+       asynchronous.
+     - ``make pnr`` of the pixel region (``WC sampling`` +122 ps, BC
+       +162 ps, performance note, section Layout). The core's layout had not
+       finished when this landing closed (known issues).
    * - LF-1
      - A region holds seven entries. A large hit takes the last one in crossing
        n, and its small time-walk partner arrives in n+1, finds no entry and is
@@ -381,8 +415,9 @@ part of a finding that no test or run covers.
      - timing, hold missed in silicon
      - Port delays are relative to the unit's own clock at one leaf flop
        (``-reference_pin``), and the minimum input delay is the clock-to-output
-       time less a skew allowance of 200 ps for the matrix chain, 100 ps
-       for the periphery's macros and 50 ps for the pixel region. The
+       time less a skew allowance of 200 ps for the matrix chain, 30 ps
+       for the periphery's macros (100 ps until their hold buffers were
+       found to nearly double the small ones) and 50 ps for the pixel region. The
        constraint text no longer changes from run to run.
      - ``make pnr`` of the pixel region on this RTL met hold and removal at
        the fast corner with 105 hold buffers (performance note, section
