@@ -6,7 +6,7 @@
 # timed-out or crashed task fails the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-3600}
 build=$root/build/formal
 results=$build/results

@@ -6,7 +6,8 @@ table=$root/dv/mutants/mutants.tsv
 targeted=$root/dv/mutants/targeted.tsv
 waivers=$root/dv/mutants/waivers.tsv
 out=$root/build/mutants
-jobs=${MUTANT_JOBS:-2}
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2 > 1 ? $(nproc) / 2 : 1))}
+export OMR_BUILD_JOBS=${OMR_BUILD_JOBS:-2}
 max_waived=2
 
 # The drawn rows and the hand-picked targeted rows share one format.
@@ -62,7 +63,7 @@ run_one() {
 
   local start status first
   start=$(date +%s)
-  OMR_RTL_ROOT=$dir/rtl OMR_TEST_BUILD=$dir/test timeout "$limit" \
+  OMR_RTL_ROOT=$dir/rtl OMR_TEST_BUILD=$dir/test OMR_WALL_LIMIT=$limit \
     "$root/scripts/run_test.sh" "$test" >"$dir/run.log" 2>&1
   status=$?
   local seconds=$(($(date +%s) - start))
@@ -97,7 +98,8 @@ run_one() {
 # the unchanged RTL. The baseline runs in a folder of its own on the coverage
 # build of make test, which it shares instead of building the test twice. The
 # wall-clock limit of a mutant is set from the build and run of that test, also
-# when another run made the build.
+# when another run made the build. It bounds the simulation only, so a build
+# slowed by a loaded machine cannot end as a time-out.
 run_base() {
   local test=$1
   local base=$out/base

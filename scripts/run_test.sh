@@ -3,6 +3,7 @@
 # A test lives in dv/tests/NAME with files.f (its sources, after the RTL of
 # rtl/omr_rtl.f or of the list named in rtl.f) and optional plusargs in args.
 # OMR_RTL_ROOT builds against a copy of rtl/, OMR_TEST_BUILD moves the build.
+# The core library stays shared even then, because its key hashes its sources.
 # Tests with the same sources, top and flags share one build. OMR_TEST_RUN
 # moves only the run folder and keeps the shared build.
 # A file core_library in the test folder builds omr_core once as a Verilator
@@ -71,6 +72,11 @@ sources=$( (grep -v '^[+-]' "$build/rtl.f" "$build/files.f" -h
   sed 's/^+incdir+//' | while read -r include; do ls "$include"/*.svh 2>/dev/null; done) | sort -u)
 stamp=$( (echo "$key"; cat $sources) | sha1sum | cut -c1-40)
 jobs=${OMR_BUILD_JOBS:-$(nproc)}
+# Every build compiles the same Verilator runtime, so ccache, where installed,
+# gives it to all builds but the first.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+fi
 rtl_list=$build/rtl.f
 libs=""
 
@@ -84,10 +90,12 @@ if [ -f "$dir/core_library" ]; then
   grep -v -E -- "$core_files" "$build/rtl.f" >"$build/parent.f"
   # The files are hashed in sorted order, so a test that lists the core
   # files in another order still shares the library of its depth.
-  core_key=$( (cat $(grep -v '^+' "$build/core.f" | sort) "$root"/rtl/include/*.svh
+  # A mutant outside the core thus reuses the library of the unchanged RTL.
+  core_headers=$(sed -n 's/^+incdir+//p' "$build/core.f" | while read -r include; do
+    ls "$include"/*.svh 2>/dev/null; done)
+  core_key=$( (cat $(grep -v '^+' "$build/core.f" | sort) $core_headers
     echo "$depth $library_flags") | sha1sum | cut -c1-16)
   core_objects=$root/build/objects/omr_core-$core_key
-  [ -n "${OMR_TEST_BUILD:-}" ] && core_objects=$build/core
   mkdir -p "$core_objects"
   (
     flock 8
@@ -129,8 +137,10 @@ fi
 
 # The cycle watchdog of the testbench ends a hung test. The wall-clock limit
 # only stops a crashed simulator, and a test folder may raise it in wall_limit.
+# OMR_WALL_LIMIT may lower it, as the mutant runs do.
 wall_limit=1200
 [ -f "$dir/wall_limit" ] && wall_limit=$(cat "$dir/wall_limit")
+[ -n "${OMR_WALL_LIMIT:-}" ] && [ "$OMR_WALL_LIMIT" -lt "$wall_limit" ] && wall_limit=$OMR_WALL_LIMIT
 # The build time includes any wait for a test that shares the build.
 build_seconds=$((SECONDS - build_start))
 cd "$build"

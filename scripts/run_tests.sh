@@ -3,7 +3,9 @@
 # Tests named in the known-issues list may fail without failing the run.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-jobs=${TEST_JOBS:-4}
+jobs=${TEST_JOBS:-$(nproc)}
+# Several builds run at once, so each gets two compile jobs unless told.
+export OMR_BUILD_JOBS=${OMR_BUILD_JOBS:-2}
 results=$root/build/tests/results
 rm -rf "$results"
 mkdir -p "$results"
