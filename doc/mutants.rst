@@ -149,10 +149,10 @@ do not reshape the row to be killed. It is listed in ``dv/mutants/waivers.tsv``
 with the disposition ``weakness`` and the gap it shows, which the run accepts
 for targeted rows only and which does not count toward the two waivers.
 
-The time-out of a row is set from its own baseline, so the two top-level rows
-may each take twice a top-level build. In CI the targeted rows add four unit
-builds of under 70 s each and two builds of the whole chip of about four
-minutes each (one compile job, loaded machine).
+The time-out of a row is set from its own baseline and bounds the simulation
+only, so a build slowed by a loaded machine cannot use it up. The two
+top-level rows (T05 and T06) lie outside the core and link the core library
+of the unchanged RTL, so each adds one build of the chip around it.
 
 Results
 -------
