@@ -162,9 +162,10 @@ run of each row.
 
 M04 and M05 left the table because their lines are gone, and later draws added
 M31 and M32. The last run of the 30 rows through
-``scripts/mutants_run.sh --doc`` gave 30 killed. The last ``.ci/run`` gave
-36 killed and one survivor over the drawn and targeted rows together, the
-survivor being the targeted row T06, which stands as a weakness of its test.
+``scripts/mutants_run.sh --doc`` gave 30 killed. The last ``.ci/run``, on two cores,
+gave 37 killed and one survivor over the 30 drawn and 8 targeted rows
+together, the survivor being the targeted row T06, which stands as a weakness
+of its test.
 
 .. list-table::
    :header-rows: 1
