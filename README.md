@@ -73,14 +73,18 @@ make perf      # long statistics runs for the targets (not in CI, needs SciPy)
 
 CI runs `bash .ci/run`, which calls `make test` and `make coverage` in one
 lane and `make lint`, `make elab`, `make formal` and `make mutants` in a second
-lane beside it. On the present main, a run on a clean clone with an empty HOME passed
-on an eight-core machine while layout runs held seven threads and
-statistics and model builds ran beside it. `make test` was the longest
-lane at 4,068 s (68 minutes), and `make mutants` took 2,354 s. It has not
-been timed on an idle machine, so the half-hour aim is not shown.
-Every target runs even after another
-has failed, and the run fails if any of them did. `make perf` installs SciPy
-from PyPI for the loss model.
+lane beside it. Every target runs even after another has failed, and the run
+fails if any of them did. The job counts follow `nproc` (on two cores two
+tests, two mutants and two proofs at once, each build with two compile
+jobs), and `.ci/run` installs ccache, so that only the first build compiles
+the Verilator runtime. On the present main a run on a clean clone with an
+empty HOME, held to two cores by `taskset -c 0,1` while layout and statistics
+runs used the other six of an eight-core machine, passed in 3,856 s
+(64 minutes). `make test` was the longest lane at 3,854 s, and the other lane
+(`make lint` 524 s, `make elab` 98 s, `make formal` 747 s, `make mutants`
+1,765 s) took 3,134 s. It has not been timed on an idle eight-core machine
+since the job counts changed. `make perf` installs SciPy from PyPI
+for the loss model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
 (8 x 8 cores). It hardens the pixel region, the end-of-column FIFO, the merge
@@ -90,7 +94,9 @@ the core and 64 cores in the matrix, and places the periphery's macros in a
 strip under the 56 columns. Each run is kept in a cache outside the work
 tree (`PNR_CACHE`), keyed by a hash of the unit's RTL, the layout
 configuration and scripts, the tool versions and the keys of its macros, so a
-finished run is used again. `scripts/pnr_report.py` reads the runs whose keys
+finished run is used again. `PNR_UNITS`, where set, names the units that may
+start a run, so that a level can wait for RTL still in change while its
+children run. `scripts/pnr_report.py` reads the runs whose keys
 match the checkout into one table.
 
 `make pnr` never joins the matrix and the periphery in one run, so nothing
@@ -122,54 +128,65 @@ share one build.
 
 Every figure below was measured by `make perf`, in the run named in its row.
 Segments started by hand used the plusargs of `make perf` and were merged by
-its merge script. The RTL column says on which RTL a run was made: before the
-lost-hit flag, with the flag (before the discriminator sampler, the token
-hand-over that takes a token only while none is held and the registered
-matrix boundary), or the present RTL. Figures from an earlier RTL are kept
-until their runs are repeated. The conditions and limits of every run are
-given in the performance note.
+its merge script. The RTL column says on which RTL a run was made: with the
+lost-hit flag (before the discriminator sampler, the token hand-over of the
+present rules and the registered matrix boundary), with the take-while-free
+hand-over (before the column ready came from the core's own flops), or the
+present RTL. Figures from an earlier RTL are kept until their runs are
+repeated. The conditions and limits of every run are given in the
+performance note.
 
 | Target | Measured | Make target and run | RTL | Verdict |
 |---|---|---|---|---|
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0035 % in the region model of the full matrix (111 of 3,208,544 hits, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `design` | none, a model | met |
 | Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0066 % on the chip at 8 x 8 cores (5 of 76,199 hits, 20,000 triggers in ten segments) | `make perf`, `tb_perf_top` run `design_8x8`, started by hand with its plusargs | with the flag, before the sampler | met |
-| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0009 % on the chip at 48 x 2 cores (1 of 113,571 hits, 20,000 triggers in 17 segments, seeds 1 to 17) | `make perf`, `tb_perf_top` run `design_48x2` with `PERF_TOP_SIZES=48x2`; seeds 1 to 3 by `make perf`, seeds 4 to 17 started by hand with its plusargs, counts summed | present RTL | met |
+| Inefficiency below 0.1 % at the design point with 12.5 us latency, over at least 20,000 triggers | 0.0009 % on the chip at 48 x 2 cores (1 of 113,571 hits, 20,000 triggers in 17 segments, seeds 1 to 17) | `make perf`, `tb_perf_top` run `design_48x2` with `PERF_TOP_SIZES=48x2`; seeds 1 to 3 by `make perf`, seeds 4 to 17 started by hand with its plusargs, counts summed | take-while-free hand-over | met |
 | Region-buffer overflow within 25 % relative of the group-arrival loss model, at three raised rates where the model predicts 0.5 % to 5 % | -5.3 %, -7.7 % and -6.8 % at 2.5, 3.125 and 3.625 times the design rate, where the model predicts 0.795 %, 2.011 % and 3.855 % (128 regions, 60,000 crossings each, seeds 2, 3 and 4) | `make perf`, `tb_perf_region` runs `rate2500`, `rate3125` and `rate3625` | with the flag, before the sampler | met |
-| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design` of section `link`, column delay of 125 clocks calibrated on the 48 x 2 segments of this RTL | present RTL | met |
-| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 125 clocks) | `make perf`, `tb_perf_link` run `design` of section `link`, as above | present RTL | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2, column delay of 125 clocks) | `make perf`, `tb_perf_link` run `raised` of section `link`, as above | present RTL | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments | with the flag, before the sampler | met |
-| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | with the flag, before the sampler | missed |
+| Average payload at or below 75 % of four-lane capacity at the design point, with no truncated event | 45.8 %, no truncated event (full-size periphery, 20,000 triggers, seed 1) | `make perf`, `tb_perf_link` run `design` of section `link`, column delay of 126 clocks calibrated on two 48 x 2 segments of this RTL | present RTL | met |
+| 99.9th-percentile trigger-to-last-word latency under 4 us at the design point | 3.225 us (full-size periphery, 20,000 triggers, seed 1, column delay of 126 clocks) | `make perf`, `tb_perf_link` run `design` of section `link`, as above | present RTL | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 20,000 events complete, none empty or truncated, payload 67.2 % (full-size periphery, 20,000 triggers, seed 2, column delay of 126 clocks) | `make perf`, `tb_perf_link` run `raised` of section `link`, as above | present RTL | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | nothing lost after the regions on the chip at 8 x 8 cores (113,348 hits, 20,000 triggers), and 71 events flagged lost with none missing a hit without the flag | `make perf`, `tb_perf_top` run `raised_8x8`, ten segments (seeds 1 to 10) started by hand with its plusargs | present RTL, with the same figures as on the RTL with the flag | met |
+| At 1.5 times the design rate, nothing is lost except flagged truncations | 0.046 % of the hits of triggered crossings lost to region overflow on the chip at 8 x 8 cores (52 of 113,348, none drain-busy) | `make perf`, `tb_perf_top` run `raised_8x8`, as above | present RTL, as above | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 0.043 % of the hits of triggered crossings lost to region overflow in the region model of the full matrix (2,072 of 4,801,554, 20,000 triggers) | `make perf`, `tb_perf_buffer` run `raised` | none, a model | missed |
 | At 1.5 times the design rate, nothing is lost except flagged truncations | 8 of 17,879 hits lost to region overflow, every event missing a hit among the 7 of 300 flagged, and nothing lost after the regions (chip at 24 x 28 cores on one lane, payload 66.0 % of the lane) | `make perf`, `tb_perf_top` run `one_lane_24x28` | with the flag, before the sampler | nothing lost after the regions, met; region overflow, missed as above |
 
 A hit lost to region overflow counts as lost even when its event carries the
 lost-hit flag, because the flag is not a truncation. The 1.5x target therefore
 stays missed on its strict reading, by 0.043 % in the region model and by
-0.046 % on the RTL chip, and the known issues give the reason. The periphery
+0.046 % on the RTL chip, and the known issues give the reason. On the present
+RTL the 8 x 8 chip at the design point and the 48 x 2 chip reached 4,000
+triggers each with no hit lost, and the one-lane run 250 triggers (8 of
+14,982 hits lost to region overflow, every event that missed a hit flagged,
+nothing lost after the regions), all short of their trigger counts, so
+their rows keep the earlier runs. The periphery
 runs use a model of the matrix at the column interface, with its column delay
 calibrated against RTL columns. The RTL chip is run in segments with their own
 seeds, which are merged into one figure.
 
-`make coverage` measured 95 % of RTL lines and 99 % of RTL branches with every
-point hit, and all 44 cover points (goal 90 %, 90 % and all). The 192 x 224
-matrix is reached by a short run of four triggers in `make test`.
+`make coverage` measured 95 % of RTL lines (803 of 837) and 99 % of RTL
+branches (755 of 759) with every point hit, and all 46 cover points (goal
+90 %, 90 % and all). The 192 x 224 matrix is reached by a short run of four
+triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers.
-On the present RTL it was run for the pixel region, the core, the column and
-the periphery (worst slack +34 ps in the pixel region, +383 ps in the core
-and +1,369 ps in the periphery at the slow corner), and the other units are
-from the RTL with the lost-hit flag. A core
-is 83,693 cells, 6.6 % of its 400 x 400 um footprint.
+On the present RTL it was run for the core (worst slack +739 ps at the slow
+corner, 84,424 cells), the matrix at 8 x 8 cores with the cores as black boxes
+(+1,640 ps) and the periphery (+1,379 ps), and it found no path from an input
+port to an output port in any of the three, the check that fails those
+levels. The pixel region (+34 ps) and the column are from the RTL before
+the column ready change, which did not touch them, and the other units from
+the RTL with the lost-hit flag. A core is 6.7 % of its 400 x 400 um
+footprint in cells.
 
 `make pnr` has not yet signed off every level of the present RTL (table in
-the performance note, section Layout). All nine macros, the pixel region and
-the periphery's eight, meet the sign-off rule. The core's detailed route
-finished, but the core misses setup by 57 ps on its feed-through from
-`up_valid_i` to `up_ready_o`, kept 32 DRC violations and fails the power
-check of its regions, so the matrix has not been laid out, and the
-periphery's run had only started. `make gate` on
-the netlists of `make synth` passes its reset, upset and top-level benches,
-but no gate-level bench has run on a routed netlist.
+the performance note, section Layout). Eight macros meet the sign-off rule
+on it: the pixel region, with the discriminator bound met (+122 ps at the
+slow corner), and seven of the periphery's eight. The trigger manager's
+route was stopped by the kernel for memory and was running again, and the
+core was in its detailed route, when this landing closed, so neither the
+matrix nor the periphery has been laid out. `make gate` was not run on the
+present RTL. On the netlists of `make synth` of an earlier RTL it passed its
+reset, upset and top-level benches, and no gate-level bench has run on a
+routed netlist.
 The block is therefore not yet a release. Known issues, including
 everything not yet built or measured, are listed in the Known issues document.
