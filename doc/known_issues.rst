@@ -47,16 +47,21 @@ Features not yet built
 ----------------------
 
 - ``make pnr`` has not signed off every level on the present RTL, so its
-  release rule is not met. The layout cache was lost with the machine, and
-  the runs were started again. Seven macros finished and meet the sign-off
-  rule: the pixel region, the end-of-column FIFO, the merge node, the
-  register file, the event builder, the formatter and the lanes. All but the
-  end-of-column FIFO, whose RTL changed, gave the cells and slacks of their
-  earlier runs. The FIFO has 6,560 cells (6,537 before), +833 ps of setup
-  at WC and +16 ps of hold at BC. The trigger manager's detailed route was
-  stopped by the kernel at 9.4 GB while the core routed beside it, and the
-  loss sum, the core, the matrix and the periphery had not finished when this
-  landing closed. Their runs resume from the flow's last finished stage.
+  release rule is not met. The machine was new and every level started
+  again. Eight macros finished and meet the sign-off rule: the pixel region,
+  the end-of-column FIFO, the merge node, the register file, the event
+  builder, the formatter, the lanes and the loss sum. The trigger manager's
+  detailed route was stopped by the kernel at 8.1 GB, when a simulation
+  build beside it took 15 GB, and was running again from its global route
+  when this landing closed, so it is not a failed attempt at sign-off. The
+  core was in the second iteration of its detailed route (6 threads, about
+  8.5 GB) when this landing closed. The matrix waits for the core and the
+  periphery for the trigger manager. Their runs resume from the flow's last
+  finished stage.
+- No layout of the core on the present RTL has finished, so the removal of
+  the feed-through to ``up_ready_o``, the core's share of the discriminator
+  bound and the earlier fixes of its route (end-of-line violations at region
+  pins, unconnected region power pins) are not yet shown by a run.
 - The core on the RTL before the registered read strobe missed setup at WC
   by 83 ps after global routing, twice with the same figure, on one path:
   the token state's tag into the region's tag compare (527 ps inside the
@@ -85,26 +90,25 @@ Features not yet built
   mapping the memory to flops) proved all 3,186 compared signals equal clock
   for clock, and a planted change of the ready compare made it fail. No make
   target repeats it, because it needs the old module.
-- The chip runs of ``make perf`` are from the RTL before the registered read
-  strobe of the core, which releases a read entry one clock later. The
-  region runs do not include the core. The chip's buffer rule holds an entry
-  until its record crosses the column interface, at least two clocks after
-  the read, so the change is below the resolution of that rule, but the runs
-  were not repeated to completion on the present RTL.
+- On the present RTL ``make perf`` repeated the column calibration (126
+  clocks, one more than before), the full-size link runs at the design point
+  and at 1.5 times the rate, and the 8 x 8 chip at 1.5 times the rate (ten
+  segments, 20,000 triggers), all with the figures of the earlier runs. The
+  8 x 8 and 48 x 2 chips at the design point reached only 4,000 triggers
+  each (no hit lost), and the one-lane run at 192 x 224 only 250 triggers,
+  so their rows in the README are from earlier RTL: the 8 x 8 design point
+  from the RTL with the lost-hit flag, the 48 x 2 chip from the RTL with the
+  take-while-free hand-over, the one-lane run from the RTL with the flag.
 - The layout key hashes every file under ``rtl/include``, so a change of the
   simulation-only assertion macros changes the key of every unit and reruns
   its layout, although synthesis reads none of it.
-- Hold repair with the port budgets of the present constraints took 105
-  hold buffers in the pixel region (62 on the earlier budget), 292 in the
-  trigger manager and 2,576 at clock-tree synthesis of the core (8,029
-  before), but more in the periphery's smaller macros: 1,558 in the merge
-  node (84 before), 6,850 of the 14,373 cells of the loss sum, 1,940 in the
-  formatter, 1,250 in the event builder, 1,280 in the register file, 764 in
-  the lanes and 377 in the end-of-column FIFO (37 before). Their allowance of
-  100 ps pulls the minimum input delay 70 ps before the unit's own clock at
-  a leaf flop, which their short input paths must make up. The allowance
-  has not been checked against a layout's skew in the periphery or between
-  two cores.
+- Hold repair in the periphery's macros came down with their skew
+  allowance of 30 ps (100 ps before): 222 hold buffers in the merge node
+  (1,558), 68 in the end-of-column FIFO (377), 503 in the register file
+  (1,280), 192 in the event builder (1,250), 456 in the formatter (1,940),
+  187 in the lanes (764) and 2,834 in the loss sum (6,850). The periphery,
+  which must now repair hold on the nets between its macros, has not been
+  laid out, so the allowance is not yet checked against its skew.
 - A hardened unit without a reset synchronizer of its own (the pixel region
   and the periphery's macros) times its reset port like a data input, with
   the same budget as its other inputs. On the earlier budget of 70 ps the
@@ -129,9 +133,9 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
-- ``.ci/run`` was last timed on a loaded machine (``make test`` 68 minutes
-  beside layout and statistics runs), so the half-hour aim on an idle
-  eight-core machine is not shown.
+- ``.ci/run`` was last timed on two cores (``taskset -c 0,1``, 64 minutes)
+  beside layout and statistics runs on the other six, not on an idle
+  eight-core machine, so the half-hour aim is not shown there.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and
@@ -274,12 +278,6 @@ Checks with reduced scope
 - ``top_large`` and ``top_large_event`` (192 x 224) run in ``make test-top``
   only, and ``make test`` runs the short ``top_large_short`` at that size
   (four triggers). ``make test-top`` was not run in this landing.
-- The 8 x 8 chip at the design point and at 1.5 times the rate, and the
-  one-lane run at 192 x 224, were run on the RTL with the lost-hit flag,
-  before the sampler, the token hand-over and the registered matrix
-  boundary, and not again to completion. Only the 48 x 2 chip has its 20,000
-  triggers on the present RTL. The one-lane run on the present RTL had not
-  finished when this landing closed.
 - The region targets have no cross-check on the RTL chip at 192 x 224 at the
   design point. ``make perf`` runs that size only on one lane at 1.5 times
   the rate.
