@@ -949,27 +949,25 @@ Notes on the set-up:
 Results
 ^^^^^^^
 
-On the present RTL and constraints all nine macros meet the sign-off rule:
-the pixel region and the eight macros of the periphery, the trigger manager
-for the first time. The table below is the output of
-``python3 scripts/pnr_report.py --rst`` (``make pnr``). The units were run
-with ``PNR_CORES=4 PNR_JOBS=1``, and four of the periphery's macros (loss
-sum, lanes, merge node, formatter) were started beside it by hand with the
-same run function, so that two macros ran at a time while the core's
-detailed route left memory for them.
+The machine was new, so every level started again on the present RTL and
+constraints. The table below is the output of ``python3 scripts/pnr_report.py
+--rst`` (``make pnr``) when this landing closed. The pixel region and the
+periphery's macros were started first (``PNR_UNITS`` naming them,
+``PNR_CORES=4 PNR_JOBS=2``), and the core as soon as the column ready of its
+RTL had passed its tests (``PNR_UNITS="core matrix" PNR_CORES=6``). Eight
+macros meet the sign-off rule. The pixel region meets the discriminator
+bound of 200 ps with +122 ps at WC and +162 ps at BC on its four pins
+(``WC sampling``). The hold buffers of the periphery's macros came down with
+their allowance of 30 ps (merge node 222 against 1,558 at 100 ps, loss sum
+2,834 against 6,850, formatter 456 against 1,940).
 
-The core did not finish. Its run passed placement, clock-tree synthesis
-(2,576 hold buffers, against 8,029 on the earlier budget) and global routing
-with -57 ps of setup at WC, on the feed-through from ``up_valid_i`` to
-``up_ready_o``. Both pins sit on the core's top edge, but the readout logic
-between them was placed about 280 um lower, so about 250 ps of the path are
-wire. The detailed route took 2 h 27 min and about 9 GB and ended with 32
-end-of-line keep-out violations on M5, where the core's wires end at the
-bottom-edge pins of pixel regions 2 and 6 (``region_tot``). The final report
-then stopped at the power check, because the VDD pins of all 16 regions are
-not connected to the core's grid (PSM-0069). None of the three faults was
-traced in this landing. The matrix waits for the core. The periphery run
-started at the end of this landing and had not finished when it closed.
+The trigger manager's detailed route was stopped by the kernel at 8.1 GB,
+while a simulation build beside it took 15 GB, and was started again from
+its global route with ``PNR_UNITS="trigger_manager periphery"``, so that
+the periphery follows it. The core was in the second iteration of its
+detailed route when this landing closed (about 8.5 GB with six threads, 2,817
+violations left at 40 % of that iteration). Neither counts as a failed
+attempt, and the matrix and the periphery had not started.
 
 .. list-table:: Layout results of ``make pnr`` on the present RTL
    :header-rows: 1
@@ -991,31 +989,34 @@ started at the end of this landing and had not finished when it closed.
      - WC removal
      - BC recovery
      - BC removal
+     - WC sampling
      - min
      - GB
      - sign-off
    * - pixel_region
-     - 3d3b9fcebc611c6a
-     - 5,864
-     - 105
+     - c226d7096e284613
+     - 5,862
+     - 103
      - 0
-     - 684
+     - 685
      - 42.6
-     - 5,501 of 5,501
+     - 5,497 of 5,497
      - 0
-     - 5 (0)
-     - 67 (0)
-     - 285 (0)
-     - 19 (0)
-     - 1101 (0)
-     - 88 (0)
-     - 1450 (0)
-     - 21 (0)
-     - 13
+     - 2 (0)
+     - 68 (0)
+     - 162 (0)
+     - 13 (0)
+     - 1275 (0)
+     - 71 (0)
+     - 1531 (0)
+     - 13 (0)
+     - 122 (0)
+     - 26
      - 3.3
      - PASS
    * - core
-     - MISSING: run 8b27d8a66da840d9 has not finished
+     - MISSING: run 04f4a4b50ce49e16 has not finished
+     -
      -
      -
      -
@@ -1035,7 +1036,8 @@ started at the end of this landing and had not finished when it closed.
      -
      -
    * - matrix
-     - MISSING: run f3acddee181d8ae8 has not finished
+     - MISSING: run 39f2dabcb8bf480a has not finished
+     -
      -
      -
      -
@@ -1055,167 +1057,176 @@ started at the end of this landing and had not finished when it closed.
      -
      -
    * - eoc_fifo
-     - 898e992bed99054f
-     - 6,537
-     - 377
+     - b46f878366ed7c40
+     - 6,250
+     - 68
      - 0
-     - 824
-     - 44.4
-     - 6,088 of 6,088
+     - 804
+     - 42.9
+     - 5,797 of 5,797
      - 0
-     - 835 (0)
-     - 85 (0)
-     - 1294 (0)
-     - 16 (0)
-     - 1239 (0)
-     - 139 (0)
-     - 1504 (0)
-     - 24 (0)
-     - 31
-     - 3.2
+     - 833 (0)
+     - 61 (0)
+     - 1314 (0)
+     - 17 (0)
+     - 1321 (0)
+     - 62 (0)
+     - 1566 (0)
+     - 18 (0)
+     - -
+     - 28
+     - 2.5
      - PASS
    * - merge_node
-     - bbcb125e131beeda
-     - 3,501
-     - 1558
+     - 50cc80a2d0559218
+     - 2,165
+     - 222
      - 0
-     - 349
-     - 68.7
-     - 3,490 of 3,490
+     - 252
+     - 49.5
+     - 2,154 of 2,154
      - 0
-     - 45 (0)
-     - 110 (0)
-     - 310 (0)
-     - 20 (0)
-     - 1435 (0)
-     - 141 (0)
-     - 1607 (0)
-     - 26 (0)
-     - 7
-     - 1.6
+     - 173 (0)
+     - 54 (0)
+     - 367 (0)
+     - 16 (0)
+     - 1604 (0)
+     - 54 (0)
+     - 1694 (0)
+     - 18 (0)
+     - -
+     - 8
+     - 1.4
      - PASS
    * - trigger_manager
-     - 45a700dbca8bc7bd
-     - 31,841
-     - 292
-     - 0
-     - 4,373
-     - 41.8
-     - 29,762 of 29,762
-     - 0
-     - 196 (0)
-     - 83 (0)
-     - 973 (0)
-     - 18 (0)
-     - 677 (0)
-     - 146 (0)
-     - 1273 (0)
-     - 21 (0)
-     - 65
-     - 9.7
-     - PASS
+     - MISSING: run d360cf14a2e05489 has not finished
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
    * - global_regs
-     - f550b6883c56e302
-     - 13,878
-     - 1280
+     - 66b9840562aea962
+     - 13,101
+     - 503
      - 0
-     - 1,771
-     - 47.4
-     - 13,160 of 13,160
+     - 1,715
+     - 45.9
+     - 12,383 of 12,383
      - 0
-     - 878 (0)
-     - 64 (0)
-     - 1362 (0)
+     - 914 (0)
+     - 65 (0)
+     - 1378 (0)
      - 16 (0)
-     - 878 (0)
-     - 138 (0)
-     - 1362 (0)
-     - 23 (0)
-     - 26
-     - 4.3
+     - 1027 (0)
+     - 70 (0)
+     - 1441 (0)
+     - 24 (0)
+     - -
+     - 50
+     - 4.6
      - PASS
    * - event_builder
-     - 339a31722a1c2514
-     - 5,300
-     - 1250
+     - 0c22f07d3ec63a7b
+     - 4,242
+     - 192
      - 0
-     - 627
-     - 52.8
-     - 5,116 of 5,116
+     - 550
+     - 46.3
+     - 4,058 of 4,058
      - 0
-     - 570 (0)
-     - 82 (0)
-     - 1236 (0)
-     - 15 (0)
-     - 1151 (0)
-     - 143 (0)
-     - 1477 (0)
-     - 24 (0)
-     - 16
-     - 2.0
-     - PASS
-   * - formatter
-     - 84fcb53d0bb74897
-     - 8,512
-     - 1940
-     - 0
-     - 999
-     - 49.5
-     - 8,228 of 8,228
-     - 0
-     - 816 (0)
-     - 67 (0)
-     - 1314 (0)
-     - 14 (0)
-     - 1320 (0)
-     - 124 (0)
-     - 1541 (0)
-     - 14 (0)
-     - 17
+     - 684 (0)
+     - 61 (0)
+     - 1293 (0)
+     - 18 (0)
+     - 1297 (0)
+     - 66 (0)
+     - 1546 (0)
+     - 22 (0)
+     - -
+     - 23
      - 2.8
      - PASS
-   * - lanes
-     - eca1503f1db886e5
-     - 9,954
-     - 764
+   * - formatter
+     - 89e19ef33ddd2d4b
+     - 7,029
+     - 456
      - 0
-     - 1,271
-     - 45.2
-     - 9,301 of 9,301
+     - 891
+     - 44.1
+     - 6,744 of 6,744
      - 0
-     - 880 (0)
-     - 66 (0)
-     - 1350 (0)
+     - 824 (0)
+     - 65 (0)
+     - 1351 (0)
      - 18 (0)
-     - 880 (0)
-     - 150 (0)
-     - 1350 (0)
-     - 23 (0)
-     - 27
-     - 3.3
+     - 1442 (0)
+     - 76 (0)
+     - 1599 (0)
+     - 24 (0)
+     - -
+     - 30
+     - 2.7
+     - PASS
+   * - lanes
+     - 1e6967f11dfd4a70
+     - 9,377
+     - 187
+     - 0
+     - 1,229
+     - 43.7
+     - 8,724 of 8,724
+     - 0
+     - 1000 (0)
+     - 66 (0)
+     - 1410 (0)
+     - 16 (0)
+     - 1000 (0)
+     - 89 (0)
+     - 1410 (0)
+     - 31 (0)
+     - -
+     - 39
+     - 3.2
      - PASS
    * - loss_sum
-     - 4fda245bdf0d9602
-     - 14,373
-     - 6850
+     - b1a26ce08c511c0d
+     - 10,357
+     - 2834
      - 0
-     - 1,665
-     - 67.8
-     - 14,433 of 14,433
+     - 1,372
+     - 55.9
+     - 10,417 of 10,417
      - 0
-     - 867 (0)
-     - 68 (0)
-     - 1357 (0)
-     - 15 (0)
-     - 867 (0)
-     - 160 (0)
-     - 1357 (0)
-     - 30 (0)
-     - 48
-     - 5.0
+     - 1058 (0)
+     - 66 (0)
+     - 1458 (0)
+     - 18 (0)
+     - 1058 (0)
+     - 66 (0)
+     - 1458 (0)
+     - 20 (0)
+     - -
+     - 27
+     - 3.1
      - PASS
    * - periphery
-     - MISSING: run 0edea21d7b738be2 has not finished
+     - MISSING: run a80f6298188370fa has not finished
+     -
      -
      -
      -
