@@ -443,19 +443,36 @@ None was drain-busy, because the 8 x 8 chip reads an event out within 525 ns
 its read. The full-size matrix drains far more slowly, and for it the region
 model, which holds a triggered entry for 160 crossings, is the better figure.
 
+On the present RTL, whose column ready comes from the core's own flops,
+``make perf`` built the chip binaries (section ``top``) and the segments
+were started by hand from them with its plusargs, at most three at a time
+beside the layout, and merged with its merge script. The 48 x 2 chip at the
+design point (seeds 1 and 2, 2,000 triggers each) had 7 of 8,000 column
+tokens later than the link model's 120 clocks, the latest by 6, so the
+column delay is 126 clocks, one more than on the take-while-free hand-over.
+The ``link`` section, run whole with ``PERF_TOP_SIZES=48x2``, then gave
+45.8 % payload, no truncated event and 3,225 ns at the 99.9th percentile at
+the design point, and every event complete at 67.2 % payload at 1.5 times
+the rate, the figures of the table. The model repeated the two segments at
+625, 750 and 750 ns and 4.61 % against the chip's 625, 725 and 750 ns and
+4.60 %. The 8 x 8 chip at 1.5 times the rate (``raised_8x8``, seeds 1 to
+10, 20,000 triggers) gave the table's figures exactly: 52 of 113,348 hits
+lost to region overflow, none drain-busy, none after the regions, 1,843
+refused edges in agreement with the buffer rule, and 71 events flagged with
+none missing a hit without the flag. No assertion failed in any segment.
+
 Not run
 -------
 
-- The 8 x 8 chip at the design point and at 1.5 times the rate was not run
-  on the present RTL. Its rows in the table are from the RTL with the
-  lost-hit flag, before the two-stage sampler, the token hand-over that
-  takes a token only while none is held and the registered matrix boundary.
-  This landing gave the machine to the layout and to the 48 x 2 chip.
-- The one-lane run at 192 x 224 was started on the present RTL with 600
-  triggers and seed 1, from the binary of ``make perf`` with its plusargs.
-  It had used 75 minutes of CPU time in two and a half hours on the shared
-  machine and had not finished when this landing closed, so its row is from
-  the RTL with the lost-hit flag.
+- The 8 x 8 chip at the design point reached 4,000 of its 20,000 triggers
+  on the present RTL (seeds 1 and 2, none of 15,266 hits lost) and the
+  48 x 2 chip 4,000 (seeds 1 and 2, none of 22,437 lost), so their rows in
+  the table are from earlier RTL.
+- The one-lane run at 192 x 224 took 250 triggers on the present RTL (seed
+  1, 62 minutes): 8 of 14,982 hits lost to region overflow, none
+  drain-busy, none after the regions, 6 events flagged with every event that
+  missed a hit among them, and 64.8 % of one lane. Its row in the table is
+  the run of 300 triggers on the RTL with the lost-hit flag.
 - The drain-busy share of the full-size matrix at 1.5 times the rate was not
   measured, and neither was the region occupancy caused by column
   back-pressure.
