@@ -454,9 +454,8 @@ should stay below 2 % with or without pressure. Hits across a latency
 write are not limited, because the specification lets every one of them be
 missing.
 
-On the present RTL (two-stage sampler, take-while-free hand-over, registered
-matrix boundary, assertion mask) ``.ci/run`` passed 74 of the 76 tests of
-``make test``, with ``top_boundary`` and ``top_seu_bcast`` among them. The two that failed are ``top_dr1_tags_dry`` and
+On the present RTL (column ready from the core's flops) ``.ci/run`` on two
+cores passed 75 of the 77 tests of ``make test``, with ``top_boundary`` and ``top_seu_bcast`` among them. The two that failed are ``top_dr1_tags_dry`` and
 ``top_ecr_tags_flood``, which exceed their open-outcome limits and are listed
 in the known issues with their figures. The table below is from the RTL
 before those changes and was not taken again.
@@ -698,13 +697,13 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - Measured
    * - lines of RTL with every point hit
      - 90 %
-     - 95 % (793 of 827)
+     - 95 % (803 of 837)
    * - branches of RTL
      - 90 %
-     - 99 % (741 of 745)
+     - 99 % (755 of 759)
    * - cover points
      - all
-     - 44 of 44
+     - 46 of 46
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.
