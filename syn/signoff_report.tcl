@@ -35,61 +35,48 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# One slack line and one endpoint count for the paths that find_timing_paths
+# gives with the options in ARGS. No path at all is an error, which leaves the
+# line out, and the report reads that as missing.
+proc report_ends { report corner check min_max args } {
+  if { [catch {
+    set ends [find_timing_paths {*}$args -path_delay $min_max -scenes $corner \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    if { [llength $ends] == 0 } {
+      error "no timed path"
+    }
+    set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
+    set total 0.0
+    foreach end $ends {
+      set slack [sta::time_sta_ui [$end slack]]
+      if { $slack < 0 } {
+        set total [expr { $total + $slack }]
+      }
+    }
+    puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
+    puts $report [format "endpoints %s %s %d" $corner $check [llength $ends]]
+  } message] } {
+    puts "signoff_report: $corner $check: $message"
+  }
+}
+
 # RESET RECOVERY AND REMOVAL
 # The asynchronous pins of the flops are timed after clock-tree synthesis
-# (syn/cts_hook.tcl). A level without a timed path to them has no line, which
-# the report reads as missing.
+# (syn/cts_hook.tcl).
 set async_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {recovery max removal min} {
-    if { [catch {
-      set ends [find_timing_paths -to $async_pins -path_delay $min_max -scenes $corner \
-        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-      if { [llength $ends] == 0 } {
-        error "no timed path to an asynchronous pin"
-      }
-      set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
-      set total 0.0
-      foreach end $ends {
-        set slack [sta::time_sta_ui [$end slack]]
-        if { $slack < 0 } {
-          set total [expr { $total + $slack }]
-        }
-      }
-      puts $report [format "slack %s %s worst %.1f total %.1f" $corner $check $worst $total]
-      puts $report [format "endpoints %s %s %d" $corner $check [llength $ends]]
-    } message] } {
-      puts "signoff_report: $corner $check: $message"
-    }
+    report_ends $report $corner $check $min_max -to $async_pins
   }
 }
+
 # SAMPLING INSTANT
 # The wire from a discriminator pin to the first sampler stage, or to the pin
-# of the pixel region that holds it, against the bound of the SDC. A level
-# that bounds it and has no such path has no line, which the report reads as
-# missing.
+# of the pixel region that holds it, against the bound of the SDC.
 set discriminators [get_ports -quiet discriminator_i*]
 if { [llength $discriminators] > 0 } {
   foreach corner $::env(CORNERS) {
-    if { [catch {
-      set ends [find_timing_paths -from $discriminators -path_delay max -scenes $corner \
-        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-      if { [llength $ends] == 0 } {
-        error "no timed path from a discriminator pin"
-      }
-      set worst [sta::time_sta_ui [[lindex $ends 0] slack]]
-      set total 0.0
-      foreach end $ends {
-        set slack [sta::time_sta_ui [$end slack]]
-        if { $slack < 0 } {
-          set total [expr { $total + $slack }]
-        }
-      }
-      puts $report [format "slack %s sampling worst %.1f total %.1f" $corner $worst $total]
-      puts $report [format "endpoints %s sampling %d" $corner [llength $ends]]
-    } message] } {
-      puts "signoff_report: $corner sampling: $message"
-    }
+    report_ends $report $corner sampling max -from $discriminators
   }
 }
 close $report
