@@ -243,8 +243,8 @@ Results
    * - inefficiency on the RTL chip, 48 x 2 cores
      - below 0.1 %, 20,000 triggers
      - 0.0009 % (1 of 113,571 hits)
-     - ``omr_top`` on the present RTL, 20,000 triggers: seeds 1 to 3 (2,000
-       each) and seeds 4 to 17 (1,000 each)
+     - ``omr_top`` with the take-while-free hand-over, 20,000 triggers:
+       seeds 1 to 3 (2,000 each) and seeds 4 to 17 (1,000 each)
      - pass
    * - region overflow at 2.5 x
      - within 25 % of the model
@@ -265,32 +265,34 @@ Results
      - at most 75 %, no truncation
      - 45.8 %, no truncated event
      - periphery of the present RTL, 20,000 triggers, seed 1, column delay
-       125 clocks
+       126 clocks
      - pass
    * - 99.9th-percentile latency
      - under 4 us
      - 3.225 us (median 1.15 us, largest 4.65 us)
      - periphery of the present RTL, 20,000 triggers, seed 1, column delay
-       125 clocks
+       126 clocks
      - pass
    * - 1.5 x design rate, periphery
      - nothing lost but flagged truncations
      - 20,000 events complete, none empty or truncated, payload 67.2 %
      - periphery of the present RTL, 20,000 triggers, seed 2, column delay
-       125 clocks
+       126 clocks
      - pass
    * - 1.5 x design rate, RTL chip after the regions
      - nothing lost but flagged truncations, 20,000 triggers
      - no hit lost after the regions (113,348 hits)
      - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
-       ten segments (seeds 1 to 10)
+       ten segments (seeds 1 to 10), repeated on the present RTL with the
+       same figures
      - pass
    * - 1.5 x design rate, lost-hit flag of the RTL chip
      - every event that misses a hit flagged (no target of its own)
      - 71 of 20,000 events flagged (0.36 %), none missing a hit without the
        flag, nothing lost after the regions
      - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
-       ten segments (seeds 1 to 10)
+       ten segments (seeds 1 to 10), repeated on the present RTL with the
+       same figures
      - pass
    * - 1.5 x design rate, lost-hit flag, one lane at 192 x 224
      - every event that misses a hit flagged (no target of its own)
@@ -309,7 +311,8 @@ Results
      - nothing lost but flagged truncations
      - 0.046 % (52 of 113,348 hits), none drain-busy
      - ``omr_top`` at 8 x 8 cores with the lost-hit flag, 20,000 triggers in
-       ten segments (seeds 1 to 10)
+       ten segments (seeds 1 to 10), repeated on the present RTL with the
+       same figures
      - miss
 
 The errors of the region runs are standard errors over ten batches. The
@@ -367,8 +370,8 @@ model gave p50, p999 and largest latencies of 375, 475 and 525 ns at 8 x 8
 750 ns), and payloads of 4.03 % and 4.64 % against the chip's 4.07 % and
 4.58 %.
 
-On the present RTL (the two-stage sampler, the take-while-free token
-hand-over and the registered matrix boundary) the 48 x 2 chip was run at the
+On the RTL with the take-while-free token hand-over (after the two-stage
+sampler and the registered matrix boundary) the 48 x 2 chip was run at the
 design point by ``make perf`` (section ``top``, ``PERF_TOP_SIZES=48x2``,
 ``PERF_TOP_SEGMENTS_48x2=3``, ``PERF_TOP_TRIGGERS_48x2=6000``) in three
 segments of 2,000 triggers with seeds 1 to 3, side by side, merged by its
