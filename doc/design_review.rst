@@ -468,7 +468,11 @@ part of a finding that no test or run covers.
        99.9th percentile, as before. The other 14,000 triggers of
        ``design_48x2``, started by hand from the binary of ``make perf``,
        had 3 of 28,000 such tokens late, the latest by 4 clocks, within the
-       125 (performance note). ``column`` and ``column_cores`` check the
+       125 (performance note). On the present RTL, with the column ready
+       from the core's flops, two segments of ``design_48x2`` gave 7 of
+       8,000 tokens late by up to 6 clocks, so the link runs take 126 clocks,
+       and the full-size link run again gave 3,225 ns. ``column`` and
+       ``column_cores`` check the
        hand-over clock by clock, and the drain proof bounds progress for two
        stages under the take-when-ready rule: a token is taken at most 11
        clocks after it is first offered and a record leaves within 9 (task
