@@ -285,8 +285,8 @@ case $name in
     tags=$(param NUM_TAGS "$periphery_params")
     latency=$(param MAX_LATENCY "$periphery_params")
     [ -n "$depth" ] && [ -n "$tags" ] && [ -n "$latency" ] || fail "no parameters in syn/config.mk"
-    memory_gb=16
-    minutes=240
+    memory_gb=${GATE_TOP_GB:-16}
+    minutes=${GATE_TOP_MINUTES:-240}
     if [ $name = gate_chip ]; then
       memory_gb=${GATE_CHIP_GB:-8}
       minutes=${GATE_CHIP_MINUTES:-30}
