@@ -681,6 +681,27 @@ A token waits at a core only behind the token of another tag or for room in
 a skid buffer that the end-of-column FIFO holds full, so both bounds are
 reached when no other tag is in the column and the FIFO does not hold it.
 
+Beyond these waits a core loses no clock. It emits its next word in the first
+clock in which the word is ready (its entry readable or the stale wait run
+out) and its skid buffer has room. The first word after a take in clock ``t``
+is first offered to the stage below in clock ``t + 2`` when it is ready in
+``t + 1`` and the stage refused no word in ``t`` and ``t + 1``. The word after one
+first offered in clock ``s`` is first offered in ``s + 1`` when it is ready in
+``s`` and the stage refused no word in ``s - 1`` and ``s``. A core whose entries
+are readable and whose stage refuses no word from ``t`` to ``t + 1 + i``
+therefore offers its ``i``-th word, counted from 0 with the token last, first
+in clock ``t + 2 + i``.
+
+A stage refuses a word in a clock in which its main entry holds one and the
+stage below shows no ready. The skid buffer of a core lacks room in clock ``j``
+only when its stage refused a word in clock ``j - 1``. The stage of core row
+``r`` can therefore refuse a word in clock ``j`` only when core row ``r + m`` held
+a token in clock ``j + 1 - m``, for some ``m`` from 1 to ``CORE_ROWS - 1 - r``,
+or when the end-of-column FIFO held 16 words at the start of clock
+``j + 1 + r - CORE_ROWS`` (see the column buffers under Event builder). A core
+thus reads at these clocks unless a core below it holds the token of another
+tag or a full end-of-column FIFO holds its column.
+
 Column interface
 ~~~~~~~~~~~~~~~~
 
@@ -856,6 +877,30 @@ registers its output. A node sends a tag's records from its left input, then
 those from its right input and then the right token. It drops the left token
 without an output beat, so the root token of a tag is the token of column
 ``CORE_COLS - 1``.
+
+The end-of-column FIFOs and the merge nodes hold the words below. Neither size
+depends on the top-level parameters, and a word of column ``c`` passes one
+FIFO and ``d_c`` nodes.
+
+.. list-table:: Column buffers of the periphery
+   :header-rows: 1
+
+   * - Unit
+     - Holds
+     - Takes its input
+   * - end-of-column FIFO
+     - ``EOC_FIFO_DEPTH`` (16) words
+     - in every clock that starts with fewer than 16 words in it
+   * - merge node
+     - two beats in its output register, so at most four words
+     - from the input it serves, in every clock that starts with fewer than
+       two beats in it
+
+The ready of either unit is the compare of its fill at the start of the
+clock, so a beat that leaves in a clock makes room only for the next one. A
+node serves its left input up to the left token of a tag and then its right
+input up to the right token. It drops a lone left token in any clock, full or
+not, and with room takes the right input's beat in the same clock.
 
 - A word that enters its end-of-column FIFO on the edge that ends clock ``e``
   reaches the builder no earlier than in clock ``e + 1 + d_c``.
@@ -1152,7 +1197,11 @@ markers, the next block enters the FIFO no earlier than on the edge that ends
 clock ``Q - 2``. The FIFO takes at most one block per clock, and only while it
 holds fewer than 256 blocks. A block therefore enters the FIFO after the clock
 in which a lane took the block 256 places before it, and at least one clock
-after the block before it.
+after the block before it. It takes the block at the head of the formatter's
+output register in every clock that starts with fewer than 256 blocks in it,
+so a block waits there only while the FIFO is full. When a lane takes a block
+from a full FIFO in clock ``Q`` while a block waits, that block enters on the
+edge that ends clock ``Q + 1``.
 
 When the trailer of an event enters the output register of the event builder,
 at most 11 event blocks (headers, data blocks and trailers) that come before it
