@@ -46,42 +46,37 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not signed off every level on the present RTL, so its
-  release rule is not met. The machine was new and every level started
-  again. Eight macros finished and meet the sign-off rule: the pixel region,
-  the end-of-column FIFO, the merge node, the register file, the event
-  builder, the formatter, the lanes and the loss sum. The trigger manager's
-  detailed route was stopped by the kernel at 8.1 GB, when a simulation
-  build beside it took 15 GB, and was running again from its global route
-  when this landing closed, so it is not a failed attempt at sign-off. The
-  core was in the second iteration of its detailed route (6 threads, about
-  8.5 GB) when this landing closed. The matrix waits for the core and the
-  periphery for the trigger manager. Their runs resume from the flow's last
-  finished stage.
-- No layout of the core on the present RTL has finished, so the removal of
-  the feed-through to ``up_ready_o``, the core's share of the discriminator
-  bound and the earlier fixes of its route (end-of-line violations at region
-  pins, unconnected region power pins) are not yet shown by a run.
-- The core on the RTL before the registered read strobe missed setup at WC
-  by 83 ps after global routing, twice with the same figure, on one path:
-  the token state's tag into the region's tag compare (527 ps inside the
-  region), the core's target select, and the read strobe back into the
-  region's entry state (474 ps of setup inside it), with a long wire across
-  the core. The read strobe now leaves a triplicated flop, so a region
-  releases a read entry one clock after its record (specification, section
-  Readout order). No layout of the core has finished with this change. The
-  earlier faults of the core's route (the feed-through to ``up_ready_o``, the
-  end-of-line violations at region pins and the unconnected region power
-  pins) were fixed in the layout set-up, and no complete route has shown
-  whether the fixes hold.
-- Two faults of the layout set-up were found and fixed in this landing. The
-  router of the core found no access point for a pin of a pixel region
-  (DRT-0073), because the region's own M5 wire ran beside the pin, so every
-  hardened unit now keeps its own wires off the layer above each edge pin
-  until its abstract is written. The full M1-M2 via arrays of the platform's
-  grid put 11 million V1 cuts on the mostly empty rails of the core and drove
-  its detailed router past 17 GB, where the kernel stopped it, so the levels
-  that place macros now use a grid with at most four cuts per via.
+- ``make pnr`` has not signed off the core, the matrix or the periphery on
+  the present RTL, so its release rule is not met. The nine macros meet it.
+  The figures are in the performance note (section Layout).
+
+  - The core (one complete run) misses hold at BC by 30 ps on 117 flops
+    behind its input ports, after routing. Setup, recovery, removal and its
+    share of the discriminator bound are met, every net is routed and the
+    router left no DRC violation, so the read strobe's register, the removal
+    of the feed-through to ``up_ready_o`` and the fixes of the region pins
+    hold in a complete route. The earliest change of an input is placed
+    relative to one leaf flop of the core, which the route clocks later than
+    the failing flops at BC (by 8 and 28 ps on the two worst paths), and the hold margin of 20 ps used by
+    the repairs after clock-tree synthesis and global routing is smaller
+    than what the detailed route's parasitics moved. A second run on the
+    same sources matched the first at every stage up to global routing and
+    was still in its detailed route when this landing closed.
+  - The matrix at 8 x 8 cores cannot be placed on this machine by the
+    present flow set-up. Detailed placement was stopped by the kernel twice,
+    the second time alone at 24.3 GB in legalization.
+  - The periphery at full width cannot close timing as set up. Its clock
+    tree spreads over 9.35 ns across the 22.4 mm strip, a long ready wire of
+    the merge tree leaves -164 ns at WC, and hold repair inserted 84,176
+    buffers. Detailed placement and clock-tree synthesis each took about
+    17.5 GB alone, and the first attempt was stopped by the kernel in
+    detailed placement with the core beside it. We stopped the second in
+    global routing. The strip needs a clock distribution with a skew
+    budget across its width and register slices on the merge-tree links
+    (whose latency enters the specification, the reference model and the
+    tests), or a layout at reduced width, which the requirements allow if
+    the README says so. Neither was started, because the layout set-up and
+    the periphery's RTL were held unchanged while the levels ran.
 - The end-of-column FIFO was changed after the runs that hold it: its column
   valid now reaches the fill and ready flops only as a select. The synthesis
   figures, ``gate_upset`` and the periphery and chip runs of ``make perf``
@@ -107,8 +102,9 @@ Features not yet built
   (1,558), 68 in the end-of-column FIFO (377), 503 in the register file
   (1,280), 192 in the event builder (1,250), 456 in the formatter (1,940),
   187 in the lanes (764) and 2,834 in the loss sum (6,850). The periphery,
-  which must now repair hold on the nets between its macros, has not been
-  laid out, so the allowance is not yet checked against its skew.
+  which must repair hold on the nets between its macros, has not closed
+  timing (see above), so the allowance is not yet checked against its
+  skew.
 - A hardened unit without a reset synchronizer of its own (the pixel region
   and the periphery's macros) times its reset port like a data input, with
   the same budget as its other inputs. On the earlier budget of 70 ps the

@@ -969,25 +969,51 @@ Notes on the set-up:
 Results
 ^^^^^^^
 
-The machine was new, so every level started again on the present RTL and
-constraints. The table below is the output of ``python3 scripts/pnr_report.py
---rst`` (``make pnr``) when this landing closed. The pixel region and the
-periphery's macros were started first (``PNR_UNITS`` naming them,
-``PNR_CORES=4 PNR_JOBS=2``), and the core as soon as the column ready of its
-RTL had passed its tests (``PNR_UNITS="core matrix" PNR_CORES=6``). Eight
-macros meet the sign-off rule. The pixel region meets the discriminator
-bound of 200 ps with +122 ps at WC and +162 ps at BC on its four pins
-(``WC sampling``). The hold buffers of the periphery's macros came down with
-their allowance of 30 ps (merge node 222 against 1,558 at 100 ps, loss sum
-2,834 against 6,850, formatter 456 against 1,940).
+The table below is the output of ``python3 scripts/pnr_report.py --rst``
+(``make pnr``) when this landing closed. Nine macros meet the sign-off rule:
+the pixel region, the end-of-column FIFO, the merge node, the trigger
+manager, the register file, the event builder, the formatter, the lanes and
+the loss sum. The pixel region meets the discriminator bound of 200 ps with
++122 ps at WC and +162 ps at BC on its four pins (``WC sampling``), and the
+core meets its share of 600 ps with +323 ps. The hold buffers of the
+periphery's macros came down with their allowance of 30 ps (merge node 222
+against 1,558 at 100 ps, loss sum 2,834 against 6,850, formatter 456 against
+1,940).
 
-The trigger manager's detailed route was stopped by the kernel at 8.1 GB,
-while a simulation build beside it took 15 GB, and was started again from
-its global route with ``PNR_UNITS="trigger_manager periphery"``, so that
-the periphery follows it. The core was in the second iteration of its
-detailed route when this landing closed (about 8.5 GB with six threads, 2,817
-violations left at 40 % of that iteration). Neither counts as a failed
-attempt, and the matrix and the periphery had not started.
+The core, the matrix and the periphery do not meet the rule.
+
+- The core finished one complete run (189 minutes, 9.2 GB). Every net is
+  routed with no DRC violation, and setup, recovery, removal and the
+  discriminator bound have positive slack at both corners, but hold at BC
+  fails by 30 ps (total -934 ps) on 117 endpoints. Every one of them is a
+  flop behind an input port (``bcast_i``, ``up_word_i``, ``lost_i``). The SDC
+  places the earliest change of those ports relative to the leaf clock of
+  the first register in name order, which arrives 320 ps after the clock pin
+  at BC in the routed core, while the failing flops are clocked at 292 to
+  312 ps. Hold was repaired after clock-tree synthesis (2,223 buffers) and
+  after global routing (284 buffers), each time with a margin of 20 ps, and
+  the parasitics of the detailed route took more than that margin.
+- A second run of the core on the same sources wrote layout databases
+  identical to the first run's at every stage from synthesis to global
+  routing (the same SHA-1 in the flow's log). Its detailed route was stopped
+  once to free memory for the matrix and started again with six threads.
+  It had not finished when this landing closed.
+- The matrix did not get past detailed placement. Its power grid took 12.0
+  GB. Detailed placement was stopped by the kernel twice, at 13.7 GB while
+  the periphery and the core ran beside it, and at 24.3 GB, 33 seconds into
+  legalization, when it ran alone.
+- The periphery reached global routing once. Its first attempt was stopped
+  by the kernel in detailed placement at 17.4 GB, with the core's route
+  beside it. Alone, detailed placement took 17.7 GB and clock-tree synthesis
+  17.5 GB. After clock-tree synthesis the clock reached one end-of-column
+  FIFO 20.0 ns and a flop of the correction gather 29.1 ns after the clock
+  pin, across the 22.4 mm of the strip, a setup skew of 9.35 ns for that
+  pair. The worst setup slack at WC was -164,185 ps, at the
+  ready input of a level-4 merge node (``u_merge_tree/g_level[4].g_link[1]``),
+  with -34.4 us in all over 4,567 endpoints. Hold repair inserted 84,176
+  buffers and still left -7,152 ps at a flop of the correction gather
+  (``u_seu_gather``). We stopped the run in global routing, at 13.7 GB,
+  because no route repairs slacks of that size.
 
 .. list-table:: Layout results of ``make pnr`` on the present RTL
    :header-rows: 1
@@ -1035,26 +1061,26 @@ attempt, and the matrix and the periphery had not started.
      - 3.3
      - PASS
    * - core
-     - MISSING: run 04f4a4b50ce49e16 has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 04f4a4b50ce49e16
+     - 30,519
+     - 2507
+     - 16
+     - 33,784
+     - 23.2
+     - 15,787 of 15,787
+     - 0
+     - 310 (0)
+     - 74 (0)
+     - 426 (0)
+     - -30 (-934)
+     - 1819 (0)
+     - 89 (0)
+     - 2249 (0)
+     - 28 (0)
+     - 323 (0)
+     - 189
+     - 9.2
+     - FAIL
    * - matrix
      - MISSING: run 39f2dabcb8bf480a has not finished
      -
@@ -1119,26 +1145,26 @@ attempt, and the matrix and the periphery had not started.
      - 1.4
      - PASS
    * - trigger_manager
-     - MISSING: run d360cf14a2e05489 has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - d360cf14a2e05489
+     - 31,616
+     - 67
+     - 0
+     - 4,356
+     - 41.7
+     - 29,537 of 29,537
+     - 0
+     - 359 (0)
+     - 71 (0)
+     - 1045 (0)
+     - 18 (0)
+     - 830 (0)
+     - 74 (0)
+     - 1350 (0)
+     - 20 (0)
+     - -
+     - 72
+     - 9.5
+     - PASS
    * - global_regs
      - 66b9840562aea962
      - 13,101

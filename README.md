@@ -178,13 +178,16 @@ the column ready change, which did not touch them, and the other units from
 the RTL with the lost-hit flag. A core is 6.7 % of its 400 x 400 um
 footprint in cells.
 
-`make pnr` has not yet signed off every level of the present RTL (table in
-the performance note, section Layout). Eight macros meet the sign-off rule
-on it: the pixel region, with the discriminator bound met (+122 ps at the
-slow corner), and seven of the periphery's eight. The trigger manager's
-route was stopped by the kernel for memory and was running again, and the
-core was in its detailed route, when this landing closed, so neither the
-matrix nor the periphery has been laid out. `make gate` was not run on the
+`make pnr` has not signed off the core, the matrix or the periphery of the
+present RTL (table and figures in the performance note, section Layout).
+The pixel region, with the discriminator bound met (+122 ps at the slow
+corner), and all eight of the periphery's macros meet the sign-off rule. The
+core routed completely with no DRC violation and met setup, recovery,
+removal and its share of the discriminator bound, but misses hold at the
+fast corner by 30 ps on flops behind its input ports. The matrix at 8 x 8
+cores ran out of the machine's 24 GB in detailed placement, and the
+periphery at full width left a clock skew of 9.35 ns and -164 ns of setup
+slack after clock-tree synthesis, so we stopped it. `make gate` was not run on the
 present RTL. On the netlists of `make synth` of an earlier RTL it passed its
 reset, upset and top-level benches, and no gate-level bench has run on a
 routed netlist.
