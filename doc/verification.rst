@@ -240,6 +240,22 @@ strobe was still caught a few clocks later by ``a_sample_before_strobe`` in the
 regions. Those changes were not kept. A run in which only the scoreboard sees
 a broken broadcast was not made.
 
+Calibration under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_cal_busy`` sends its calibration commands while random hits and a
+trigger in about every eighth crossing keep the readout busy, and triggers the
+crossing in which each injection leads. A command decided in crossing ``d``
+reaches the sequencer in phase 1 of ``d+1``, so a second command four
+crossings after the first meets an injection delayed by 4 while it is under
+way and one delayed by 5 while it is still pending. The test runs both, a
+delay of 0 (taken as 1) and of 255, a ``CAL`` write and a command for another
+chip while an injection waits, a restart, and a new fine-delay code that
+arrives in an injection crossing. Besides the checks of ``cal_inject_o``, the
+hit-OR and the injected hits, it requires ``cal_fine_delay_o`` to show the
+code of the latest command outside injection crossings from the second
+crossing after its decision, and the nine injections the commands make.
+
 Uncertain outcomes
 ~~~~~~~~~~~~~~~~~~
 
@@ -373,12 +389,12 @@ test allows none.
      - ``top_dr1``, ``top_dr1_tags_dry``, ``top_ecr_tags_flood``,
        ``top_expiry``, ``top_reset`` (latency of 500 crossings after each
        reset), ``top_seu`` (bursts on triggered crossings),
-       ``top_buffer_fill``, and the buffer fill of ``top_params_low``,
-       ``top_params_high`` and ``top_latency500``
+       ``top_buffer_fill``, ``top_lost_runs``, and the buffer fill of
+       ``top_params_low``, ``top_params_high`` and ``top_latency500``
    * - tags
      - ``top_dr8``, ``top_ecr_tags``, ``top_dr1_tags_dry``,
-       ``top_ecr_tags_flood``, the back-pressure part of ``top_watchdog`` and
-       the trigger storm of ``top_params_low``
+       ``top_ecr_tags_flood``, ``top_lost_runs``, the back-pressure part of
+       ``top_watchdog`` and the trigger storm of ``top_params_low``
 
 The limits follow from the release bounds. An untriggered entry is judged
 exactly, so only an edge that meets a full region while one of its triggered
@@ -434,7 +450,7 @@ A lost flag is open only when an edge of one of the two crossings it reads
 meets a region whose entries lie between their bounds, and it is counted once
 per event, so it takes the limit of the empty flags.
 
-Three tests aim at the flag. ``top_lf1`` fills one region with seven held
+Four tests aim at the flag. ``top_lf1`` fills one region with seven held
 entries, lets a large hit take the last one in crossing ``n`` and its small
 time-walk partner find none in ``n+1``, once with association on (events
 ``n`` and ``n+1`` flagged) and once with it off (only ``n+1``). It declares no
@@ -442,7 +458,24 @@ pressure, because every entry it holds is certainly held. ``top_lf2`` raises,
 lowers and repeats latency writes under traffic. ``top_buffer_fill`` fills
 region buffers in rounds under random traffic, with ``FRONTEND`` changed
 between rounds while no hits are pending, and fails unless 90 % of its flags
-are judged.
+are judged. ``top_lost_runs`` flags events without a tag. As in ``top_dr8``,
+an event with a hit on almost every pixel holds one lane while a trigger in
+every crossing runs the tag pool dry and fills the event-order FIFO, and BCR
+and ECR frames take turns closing the runs. Regions kept out of every tagged
+event lose edges for certain in empty events with descriptors of their own,
+across the opening of the first run and inside three later runs, and one run
+holds a region filled to exactly ``BUFFER_DEPTH`` entries. Every flag must be
+judged, with ``tw_enable`` set in one round and clear in the other, and the
+flag of a lossy run must not cross the ECR or BCR on either side of it.
+
+On the present RTL ``top_lost_runs`` passed on seeds 1 to 3 with 462 events,
+214 flags required and set, 248 forbidden and none open, in about 35 s of run
+time, and ``top_cal_busy`` passed on the same seeds with 143 to 166 events and
+nine injections in about 28 s, both at 8 x 8 cores. With a model that ignores
+bit ``n+1`` of the ring, or keeps an injection pending for one crossing more,
+and with each test's own expectation inverted for the crossing before the
+first loss or raised for the injection count, every run failed on seed 1.
+Those changes were not kept.
 
 A configuration write of the front end leaves the edges from 16 crossings
 before its decision to 5 after open, and one of the pixels those from 1 before

@@ -19,6 +19,7 @@ module tb_top #(
 `include "top_boundary.svh"
 `include "top_buffer_fill.svh"
 `include "top_burst.svh"
+`include "top_cal_busy.svh"
 `include "top_calib.svh"
 `include "top_cmd_slip.svh"
 `include "top_dr1.svh"
@@ -36,6 +37,7 @@ module tb_top #(
 `include "top_lanes.svh"
 `include "top_lf1.svh"
 `include "top_lf2.svh"
+`include "top_lost_runs.svh"
 `include "top_large.svh"
 `include "top_main.svh"
 `include "top_params.svh"
@@ -54,10 +56,10 @@ module tb_top #(
     if (!$value$plusargs("test=%s", name)) $fatal(1, "no test named, pass +test=NAME");
     $display("test %s, %0d x %0d cores, buffer depth %0d, %0d tags, maximum latency %0d", name, CORE_ROWS, CORE_COLS,
              BUFFER_DEPTH, NUM_TAGS, MAX_LATENCY);
-    if (!(name inside {"bcid_wrap", "boundary", "buffer_fill", "burst", "calib", "cmd_slip", "dr1", "dr1_tags_dry", "dr2", "dr3", "dr5",
-                       "dr7", "dr8", "ecr_bcr", "ecr_tags", "ecr_tags_flood", "event_limit", "expiry", "lanes", "large",
-                       "large_event", "lf1", "lf2", "main", "params", "regs", "reset", "reset_access", "seu", "seu_bcast", "token_loss",
-                       "watchdog"}))
+    if (!(name inside {"bcid_wrap", "boundary", "buffer_fill", "burst", "cal_busy", "calib", "cmd_slip", "dr1", "dr1_tags_dry", "dr2",
+                       "dr3", "dr5", "dr7", "dr8", "ecr_bcr", "ecr_tags", "ecr_tags_flood", "event_limit", "expiry", "lanes", "large",
+                       "large_event", "lf1", "lf2", "lost_runs", "main", "params", "regs", "reset", "reset_access", "seu", "seu_bcast",
+                       "token_loss", "watchdog"}))
       $fatal(1, "unknown test %s", name);
   end
 
@@ -71,6 +73,7 @@ module tb_top #(
   `OMR_TB_TEST(boundary)
   `OMR_TB_TEST(buffer_fill)
   `OMR_TB_TEST(burst)
+  `OMR_TB_TEST(cal_busy)
   `OMR_TB_TEST(calib)
   `OMR_TB_TEST(cmd_slip)
   `OMR_TB_TEST(dr1)
@@ -88,6 +91,7 @@ module tb_top #(
   `OMR_TB_TEST(lanes)
   `OMR_TB_TEST(lf1)
   `OMR_TB_TEST(lf2)
+  `OMR_TB_TEST(lost_runs)
   `OMR_TB_TEST(large)
   `OMR_TB_TEST(large_event)
   `OMR_TB_TEST(main)
