@@ -120,12 +120,12 @@ Features not yet built
   Verilator 5.052 the platform's flop models let a chain of flops advance two
   stages on one edge, so both use flop models written from the Liberty
   functions. Icarus peaks at 5.2 GB while it reads a 56-column periphery.
-- No gate-level bench has run on the routed core or periphery of ``make pnr``,
-  because neither was finished when this landing closed. ``gate_reset`` and
-  ``gate_top`` passed on the core after synthesis with 16 routed pixel
-  regions. ``gate_chip`` on a periphery stand-in of earlier RTL was Verilated
-  in 5.9 GB but not compiled or run, and the periphery bench of ``gate_reset``
-  needs about 4.8 GB.
+- No gate-level bench has run on a routed periphery, because no layout run of
+  it has finished. ``gate_reset`` (core bench) and ``gate_top`` passed on the
+  routed core of the present RTL, whose layout misses hold at the fast
+  corner. ``gate_chip`` on a periphery stand-in of earlier RTL was Verilated
+  in 5.9 GB but not compiled or run, and the periphery bench of
+  ``gate_reset`` needs about 4.8 GB.
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
@@ -187,6 +187,24 @@ Design weaknesses
 Checks with reduced scope
 -------------------------
 
+- The status check of the top-level environment accepts as the next L1ID
+  only the values recorded when each trigger frame is decided. A frame with
+  several pattern bits issues its crossings over a few clocks, and a status
+  block read between them carries an L1ID in between (a probe of
+  ``top_lanes`` with status period 23 and frequent multi-bit frames saw 7
+  such blocks, for example 8 of the L1IDs 7, 8 and 9 of one frame). The
+  specification does not say when the next L1ID advances within a frame, so
+  the check rejects valid values, and the register read of the L1ID may do
+  the same. No committed test meets the case, and the probe was not kept.
+- The column timing check of the readout binds takes every record that has
+  not reached its stale wait as readable when its core takes the token,
+  because the top-level tests link the core as a library and the check sees
+  only the ports. This holds while the latency (at least 16 crossings)
+  exceeds the longest ToT count (15).
+- A continuous assignment on the ``size()`` of a queue never saw the block
+  FIFO full under Verilator 5.052, so the new block FIFO check counts its
+  blocks in an explicit counter. The older ``always_comb`` uses of a queue's
+  ``size()`` in the same bind file were not checked for the same fault.
 - The assertion mask of ``omr_assert_pkg`` cannot reach the checks inside a
   core built as a Verilator library, which has its own copy of the package,
   so those checks stay on in every top-level test. The unit tests

@@ -1030,8 +1030,18 @@ none. ``gate_top`` now runs ``main`` at the density of ``top_main``.
 Netlists of ``make pnr``
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-No bench has run on the routed core or periphery, because neither had
-finished when this landing closed. We ran what the finished units allowed.
+The routed core of the present RTL (its first complete layout run, which
+misses hold at the fast corner by 30 ps) ran ``gate_reset`` (core bench)
+and ``gate_top``, with the routed pixel regions it places. Both passed.
+``gate_reset`` found every control output known on each of 400 clocks after
+a reset from X, and ``gate_top`` gave the same check counts as on the core
+netlist of ``make synth``. Every cell of the routed core, the pixel region
+and the eight periphery macros has a model in Icarus and in Verilator. The
+periphery has no routed netlist (see the known issues), so its bench of
+``gate_reset`` and ``gate_chip`` did not run. ``GATE_TOP_GB`` and
+``GATE_TOP_MINUTES`` set the limits of ``gate_top`` as ``GATE_CHIP_GB`` and
+``GATE_CHIP_MINUTES`` do for the chip. Earlier, before the core had a
+complete route, we ran what the finished units allowed.
 
 - The routed pixel region was run inside the core. The core netlist of the
   layout flow after synthesis, which places the pixel region as a macro, was
@@ -1102,14 +1112,24 @@ finished when this landing closed. We ran what the finished units allowed.
      - Result
      - Wall time
      - Peak memory
-   * - ``gate_reset``, core with routed pixel regions
+   * - ``gate_reset``, routed core of the present RTL
      - passed (the periphery bench failed, having no netlist)
+     - 38 seconds
+     - 1.1 GB
+   * - ``gate_top``, routed core of the present RTL (``GATE_TOP_GB=4``)
+     - passed, ``main`` with 453,112 checks (400 triggers) and ``regs`` with
+       120,433
+     - 17 minutes from scratch, of which 2.8 minutes synthesize the
+       two-column periphery, 4 minutes build the core library and 4.7
+       minutes the bench
+     - 1.45 GB
+   * - ``gate_reset``, earlier core netlist with routed pixel regions
+     - passed
      - 1 minute
      - 1.0 GB
-   * - ``gate_top``, core with routed pixel regions
+   * - ``gate_top``, earlier core netlist with routed pixel regions
      - passed, ``main`` with 123,225 checks and ``regs`` with 122,522
-     - 16 minutes from scratch, of which 3.4 minutes (0.3 GB) synthesize the
-       two-column periphery, and 4.5 minutes with the core library kept
+     - 16 minutes from scratch
      - 1.4 GB
    * - ``gate_reset``, periphery
      - not run
@@ -1121,9 +1141,9 @@ finished when this landing closed. We ran what the finished units allowed.
      -
      - over 5.9 GB expected
 
-The machine ran the layout and other long jobs beside these benches (load
-about 20 on 8 cores), so the times are long. The routed core and periphery
-take ``make gate GATE_NETLISTS=pnr`` once their runs have finished, and
+The machine ran the layout and other long jobs beside these benches, so the
+times are long. The routed periphery takes ``make gate GATE_NETLISTS=pnr``
+once a run of it has finished, and
 ``gate_chip`` needs the machine to itself. On earlier RTL, ``gate_reset``
 passed on a periphery stand-in (its eight hardened units as black boxes,
 joined to the routed merge node and the synthesis netlists of the other seven)

@@ -187,9 +187,10 @@ removal and its share of the discriminator bound, but misses hold at the
 fast corner by 30 ps on flops behind its input ports. The matrix at 8 x 8
 cores ran out of the machine's 24 GB in detailed placement, and the
 periphery at full width left a clock skew of 9.35 ns and -164 ns of setup
-slack after clock-tree synthesis, so we stopped it. `make gate` was not run on the
-present RTL. On the netlists of `make synth` of an earlier RTL it passed its
-reset, upset and top-level benches, and no gate-level bench has run on a
-routed netlist.
+slack after clock-tree synthesis, so we stopped it. On the routed core of the
+present RTL `make gate GATE_NETLISTS=pnr` passed the core's reset check from
+X and the top-level bench, and its periphery benches did not run for want
+of a routed periphery. On the netlists of `make synth` of an earlier RTL it
+passed its reset, upset and top-level benches.
 The block is therefore not yet a release. Known issues, including
 everything not yet built or measured, are listed in the Known issues document.
