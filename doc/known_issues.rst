@@ -201,10 +201,6 @@ Checks with reduced scope
   because the top-level tests link the core as a library and the check sees
   only the ports. This holds while the latency (at least 16 crossings)
   exceeds the longest ToT count (15).
-- A continuous assignment on the ``size()`` of a queue never saw the block
-  FIFO full under Verilator 5.052, so the new block FIFO check counts its
-  blocks in an explicit counter. The older ``always_comb`` uses of a queue's
-  ``size()`` in the same bind file were not checked for the same fault.
 - The assertion mask of ``omr_assert_pkg`` cannot reach the checks inside a
   core built as a Verilator library, which has its own copy of the package,
   so those checks stay on in every top-level test. The unit tests

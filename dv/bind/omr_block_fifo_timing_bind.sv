@@ -65,6 +65,9 @@ module omr_block_fifo_timing_check (
   // ROOM
   // A waiting block enters in every clock that starts with fewer than DEPTH
   // blocks held, so after a take from a full FIFO it enters in the next clock.
+  // The blocks are counted here instead of taken from write_clock.size(),
+  // because the block above pops the queue at the same edge and Verilator
+  // gives this block the size after the pop, so a take never finds it full.
   int unsigned held_q;
   logic        full_take_q;  // a lane took from a full FIFO while a block waited
   logic        room;
