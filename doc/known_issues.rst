@@ -201,6 +201,12 @@ Checks with reduced scope
   because the top-level tests link the core as a library and the check sees
   only the ports. This holds while the latency (at least 16 crossings)
   exceeds the longest ToT count (15).
+- In the readout bind the root's ``always_ff`` reads ``record_bound`` while
+  another block pops the queue it comes from on the same edge, so the count
+  of root beats at their bound that the bind prints depends on the
+  simulator's order of the two blocks. The check itself reads the value
+  from before the edge. In the present build the two never disagreed (none
+  of 2,490 beats in ``top_lanes``).
 - The assertion mask of ``omr_assert_pkg`` cannot reach the checks inside a
   core built as a Verilator library, which has its own copy of the package,
   so those checks stay on in every top-level test. The unit tests
