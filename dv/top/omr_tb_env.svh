@@ -292,7 +292,9 @@ class omr_env;
     omr_log::check(event_in.trailer_l1id == event_in.l1id, $sformatf("%s: trailer L1ID %0d", name, event_in.trailer_l1id));
     omr_log::check(event_in.decode_ok, $sformatf("%s: record decoding: %s", name, event_in.decode_error));
     if (recovery_checks) judge_recovery(item, event_in, name);
+    if (!event_in.empty) model.schedule_event(item, event_in);
     entries_high = check_tags(item, event_in, name);
+    if (!event_in.empty) model.certify_event(item, event_in);
 
     // L1ID: consecutive, zero after an ECR. While the event-order FIFO is
     // full the ECR waits with the closure of the open run.
@@ -496,7 +498,8 @@ class omr_env;
 
   // BUILDER CLOSE
   // The header goes out no earlier than the clock after the close of the
-  // event before. An empty event closes a clock after its header. A tagged
+  // event before, nor before the twelfth event block ahead of it entered the
+  // block FIFO, as for a trailer. An empty event closes a clock after its header. A tagged
   // one closes a clock after the root beat with its token, whose words reach
   // the builder no earlier than the column and tree bounds allow. A timed-out
   // event is bounded by its beats alone. Every close follows the entry of the
@@ -523,11 +526,11 @@ class omr_env;
   endfunction
 
   function void chain_bounds(omr_exp_event item, int previous_close);
-    int header = max_int(max_int(item.issue_lb, previous_close + 1), item.pop_seen_lb);
+    int header = max_int(max_int(item.issue_lb, previous_close + 1), max_int(item.pop_seen_lb, item.rx.header_floor));
     item.pop_lb = header;
     if (item.empty) item.close_lb = header + 1;
     else if (item.timeout) item.close_lb = header + (item.records + 1) / 2 + 1;
-    else item.close_lb = token_beat_floor(item.rx, item.issue_lb, header) + 1;
+    else item.close_lb = token_beat_floor(item, header) + 1;
     item.close_lb = max_int(max_int(item.close_lb, item.rx.close_floor), item.close_seen_lb);
   endfunction
 
@@ -630,25 +633,14 @@ class omr_env;
                              item.l1id, item.close_lb, item.close_ub, item.pop_lb, item.pop_ub));
   endfunction
 
-  // Nodes of the merge tree between a column and the builder. A link enters
-  // a node unless it is the last of its level with an even index.
-  function int tree_depth(int column);
-    int links = core_cols;
-    int link = column;
-    int depth = 0;
-    while (links > 1) begin
-      if (!(link == links - 1 && link % 2 == 0)) depth++;
-      link  = link / 2;
-      links = (links + 1) / 2;
-    end
-    return depth;
-  endfunction
-
   // The earliest clock of the root beat with the token. The builder takes
   // one root beat per clock from the clock after the header. Two words of one
   // column may share a beat, and the token only behind a record of the last
   // column, so the earliest schedule is found over every pairing.
-  function int token_beat_floor(omr_rx_event event_in, int slot, int header);
+  function int token_beat_floor(omr_exp_event item, int header);
+    omr_rx_event event_in = item.rx;
+    int slot = item.issue_lb;
+    bit scheduled = item.token_enter.size() == core_cols;
     int counts[int];
     int token_arrival = 0;
     int before_last = header;  // beat of the word before the last one
@@ -657,14 +649,17 @@ class omr_env;
     int last_column = -1;
     int column_words = 0;
     foreach (event_in.records[i]) counts[event_in.records[i].column]++;
-    for (int c = 0; c < core_cols; c++)
-      token_arrival = max_int(token_arrival, slot + 26 + 2 * core_rows + (counts.exists(c) ? counts[c] : 0) + tree_depth(c));
+    for (int c = 0; c < core_cols; c++) begin
+      token_arrival = max_int(token_arrival, slot + 26 + 2 * core_rows + (counts.exists(c) ? counts[c] : 0) + model.tree_depth(c));
+      if (scheduled) token_arrival = max_int(token_arrival, item.token_enter[c] + 1 + model.tree_depth(c));
+    end
     foreach (event_in.records[i]) begin
       rx_record_t record = event_in.records[i];
       int arrival;
       int beat;
       if (record.column != last_column) column_words = 0;
       arrival = word_arrival(slot, record.column, record.core_row, column_words);
+      if (scheduled) arrival = max_int(arrival, item.record_enter[i] + 1 + model.tree_depth(record.column));
       beat = max_int(last + 1, arrival);
       if (record.column == last_column) beat = min_int(beat, max_int(max_int(before_last + 1, last_arrival), arrival));
       before_last = last;
@@ -681,12 +676,14 @@ class omr_env;
   // the end-of-column FIFO on the edge that ends clock S + 26 + CORE_ROWS +
   // r + j at the earliest, and reaches the builder 1 + depth clocks later.
   function int word_arrival(int slot, int column, int core_row, int ahead);
-    return slot + 27 + core_rows + core_row + ahead + tree_depth(column);
+    return slot + 27 + core_rows + core_row + ahead + model.tree_depth(column);
   endfunction
 
   // A core reads its entry for a tag no earlier than S + 25 + 2r + j, with
-  // j words of the tag ahead in its column, and the word then needs a clock
-  // per core down to the FIFO and 1 + depth clocks to the builder. The region
+  // j words of the tag ahead in its column, nor before the column clocks of
+  // the model and the room below it allow, and exactly at those clocks where
+  // no stage can have refused a word. The word then needs a clock per core
+  // down to the FIFO and 1 + depth clocks to the builder. The region
   // releases the entry a clock after the read, so the release leads the
   // builder by one clock less than the read. The beat
   // that holds the record is written no later than the close, and five
@@ -703,6 +700,7 @@ class omr_env;
       int column;
       int ahead = 0;
       int beat_ub = item.close_ub;
+      int exact_read = -1;
       if (entry.alloc == 0 || entry.triggered || entry.assoc == 1) continue;
       entry.triggered = 1;
       entry.trig_l1id = item.l1id;
@@ -718,10 +716,16 @@ class omr_env;
         if (record.column == column && record_key < key) ahead++;
         if (record_key == key && record.last_block < event_in.data_take.size() - int'(event_in.partial))
           beat_ub = min_int(beat_ub, event_in.data_take[record.last_block] - TRAILER_TO_LANE);
+        if (record_key == key && item.scheduled) begin
+          entry.beats_after = item.record_beats_after[r];
+          entry.read_lb = max_int(item.record_offer[r] - 2, model.capacity_read_lb(column, item.record_word[r], core_row));
+          if (item.record_exact[r]) exact_read = item.record_offer[r] + 1;
+        end
       end
-      entry.read_lb = slot + 25 + 2 * core_row + ahead;
-      entry.word_clocks = (core_rows - core_row) + tree_depth(column);
+      entry.read_lb = max_int(entry.read_lb, slot + 25 + 2 * core_row + ahead);
+      entry.word_clocks = (core_rows - core_row) + model.tree_depth(column);
       entry.release_ub = beat_ub - entry.word_clocks;
+      if (exact_read >= 0) entry.release_ub = min_int(entry.release_ub, exact_read);
       if (item.timeout) entry.release_ub = item.close_ub + 16;
     end
   endfunction
@@ -1041,5 +1045,7 @@ class omr_env;
                    $sformatf("uncertain outcomes: %0d hits optional for other reasons against %0d hits checked, bound %0d", model.other_open,
                              model.hits_checked, others_allowed));
     lost_flag.summary(model.events_checked, buffer_pressure);
+    $display("summary: possible losses by the window that left them open, %s; %0d later shown stored, %0d shown lost; %0d of %0d records read at known clocks",
+             omr_model::cause_text(model.open_hits), model.open_stored, model.open_lost, model.records_exact, model.records_scheduled);
   endfunction
 endclass

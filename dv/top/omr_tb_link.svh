@@ -16,6 +16,7 @@ typedef struct {
   int region;
   bit [3:0] hit_map;
   bit [3:0][3:0] tot;
+  int first_block;  // data block that holds the first bit of the record
   int last_block;  // data block that holds the last bit of the record
 } rx_record_t;
 
@@ -68,6 +69,8 @@ class omr_rx_event;
   int header_take;  // latest clock in which a lane took the header
   int trailer_take;  // latest clock in which a lane took the trailer
   int close_floor;  // earliest entry into the block FIFO of the twelfth event block before the trailer
+  int header_floor;  // the same before the header
+  int data_floor[$];  // per data block, the same for the thirteenth event block before it
   bit partial;  // the last data block is padded
   bit [63:0] data[$];
   int data_take[$];  // latest clock in which a lane took each data block
@@ -252,8 +255,8 @@ class omr_link_rx;
 
   // The twelfth event block before the latest one, which the close of the
   // event that the latest one ends follows.
-  function int close_floor();
-    int index = event_places.size() - 1 - CLOSE_BLOCKS;
+  function int close_floor(int blocks = CLOSE_BLOCKS);
+    int index = event_places.size() - 1 - blocks;
     if (index < 0) return 0;
     return fifo_floor[event_places[index]];
   endfunction
@@ -370,6 +373,7 @@ class omr_link_rx;
       if (in_event) begin
         current.data.push_back(p);
         current.data_take.push_back(fifo_take_late[fifo_places-1]);
+        current.data_floor.push_back(close_floor(CLOSE_BLOCKS + 1));
       end else omr_log::error($sformatf("link rx: data block %h outside an event", p));
       return;
     end
@@ -390,6 +394,7 @@ class omr_link_rx;
         current.header_place = fifo_places - 1;
         current.header_take = fifo_take_late[fifo_places-1];
         event_places.push_back(fifo_places - 1);
+        current.header_floor = close_floor();
         omr_log::check(p[10:0] == '0, $sformatf("link rx: header with nonzero reserved bits %h", p));
         in_event = 1;
       end
@@ -463,6 +468,7 @@ class omr_link_rx;
     event_in.records.delete();
     for (int i = 0; i < event_in.count; i++) begin
       rx_record_t record;
+      int start = position;
       if (position >= total) begin
         event_in.decode_ok = 0;
         event_in.decode_error = $sformatf("record %0d of %0d starts past the data blocks", i, event_in.count);
@@ -489,6 +495,7 @@ class omr_link_rx;
       record.column = column;
       record.core_row = core_row;
       record.region = region;
+      record.first_block = start / 64;
       record.hit_map = 4'(take(event_in, position, 4));
       record.tot = '0;
       for (int p = 0; p < 4; p++) if (record.hit_map[p]) record.tot[p] = 4'(take(event_in, position, 4));

@@ -58,6 +58,9 @@ class omr_lost_flag;
   int open_config;
   int held_hits;  // possible losses that an event without the flag must hold
   lost_pred_e judged[int];  // by crossing, latest event
+  int open_causes;  // OPEN_* mask behind the latest prediction
+  int cause_events[int];  // open lost flags by OPEN_* mask
+  int open_flagged;  // open lost flags that the chip set
 
   function new(omr_model model_in);
     model = model_in;
@@ -91,6 +94,7 @@ class omr_lost_flag;
         why = $sformatf("an edge of crossing %0d in region %0d found no free entry", x, entry.region);
         return LOST_REQUIRED;
       end
+      if (entry.alloc == 2) open_causes |= entry.open_causes;
       result = lost_either(result, (entry.alloc == 0) ? LOST_OPEN_CONFIG : LOST_OPEN_LOSS);
     end
     return result;
@@ -155,6 +159,7 @@ class omr_lost_flag;
     int latencies[$];
     lost_pred_e result;
     string first_why = "";
+    open_causes = 0;
     latency_candidates(item, latencies);
     foreach (latencies[i]) begin
       int n = item.c - latencies[i] + item.k;
@@ -183,7 +188,10 @@ class omr_lost_flag;
     case (pred)
       LOST_REQUIRED: required += events;
       LOST_FORBIDDEN: forbidden += events;
-      LOST_OPEN_LOSS: open_loss += events;
+      LOST_OPEN_LOSS: begin
+        open_loss += events;
+        cause_events[open_causes] += events;
+      end
       default: open_config += events;
     endcase
   endfunction
@@ -200,6 +208,7 @@ class omr_lost_flag;
     if (event_in.coalesced) join_run(item, event_in, pred, name);
     else begin
       close_run();
+      if (pred == LOST_OPEN_LOSS && event_in.lost) open_flagged++;
       count(pred, 1);
       judge(pred, event_in.lost, name, why);
     end
@@ -236,6 +245,7 @@ class omr_lost_flag;
     if (!run_open) return;
     run_open = 0;
     pred = run_split ? (run_all_forbidden ? LOST_FORBIDDEN : LOST_OPEN_CONFIG) : run_pred;
+    if (pred == LOST_OPEN_LOSS && run_flag) open_flagged += run_events;
     count(pred, run_events);
     judge(pred, run_flag, $sformatf("run of %0d events from %s", run_events, run_name), run_why);
   endfunction
@@ -265,6 +275,7 @@ class omr_lost_flag;
     $display("summary: lost flags, %0d set, %0d required, %0d forbidden, %0d open after configuration writes, %0d possible losses held by events without the flag",
              flagged, required, forbidden, open_config, held_hits);
     $display("summary: uncertain outcomes, %0d open lost flags (bound %0d, buffer pressure %0d)", open_loss, allowed, buffer_pressure);
+    $display("summary: open lost flags by the window that left them open, %s; %0d of them set", omr_model::cause_text(cause_events), open_flagged);
     omr_log::check(open_loss <= allowed,
                    $sformatf("uncertain outcomes: %0d lost flags neither required nor forbidden against %0d events checked, bound %0d", open_loss,
                              events_checked, allowed));

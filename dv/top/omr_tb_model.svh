@@ -43,7 +43,10 @@ class omr_entry;
   int read_order;  // events received before its trigger, the order of reads in a core
   bit surely_triggered;  // the trigger reached it before any expiry
   int word_clocks;  // clocks from the release to the builder
+  int beats_after;  // root beats of its event that must follow the one with its record
+  bit release_learnt;  // the latest read comes from an edge the chip showed
   omr_entry live_at_edge[$];  // entries its edge may have met
+  int open_causes;  // mask of OPEN_* for an edge left open
 endclass
 
 class omr_exp_event;
@@ -79,6 +82,14 @@ class omr_exp_event;
   int pop_seen_lb;
   int header_bcid;
   omr_rx_event rx;
+  int token_enter[];  // per column, the earliest clock its token is offered to the end-of-column FIFO
+  int record_enter[];  // per record, the same
+  int record_offer[];  // per record, the earliest clock its core offers it to the stage below
+  bit record_exact[];  // the offer clock is exact
+  int record_word[];  // per record, its place in the column order since reset
+  int record_beats_before[];  // per record, root beats of the event before the one with it
+  int record_beats_after[];  // and after it, up to the root token
+  bit scheduled;  // its words are in the column order
   int recovery;  // 0 none, 1 timed out, 2 closed by the flush, 3 empty in the flush window
 endclass
 
@@ -100,6 +111,54 @@ class omr_read_exp;
   int low;
   int high;
   int values[$];
+endclass
+
+localparam int WORD_HISTORY = 512;  // words kept per column
+
+// Windows that leave an edge open, as mask bits
+localparam int OPEN_READ_CLOSE = 1;  // a read bounded from above by the close
+localparam int OPEN_READ_BLOCK = 2;  // by the lane take of its data block
+localparam int OPEN_READ_LEARNT = 4;  // by an edge the chip showed
+localparam int OPEN_EXPIRY = 8;
+localparam int OPEN_ASSOCIATION = 16;
+localparam int OPEN_EDGE = 32;  // another open edge
+
+// A word in an end-of-column FIFO, in column order since reset
+class omr_column_word;
+  omr_exp_event owner;
+  bit token;
+  int enter;  // earliest clock in which the last core offers it to the FIFO
+  int beat_ub;  // latest clock of the builder's take of its beat, records only
+  int written_lb;  // earliest such clock from the blocks ahead of it
+  bit hold_refused;  // a core below may hold a token when it passes
+  bit readable;  // its entry is readable by the clock of its read
+  int record;  // index in the event, -1 for the token
+endclass
+
+class omr_column_state;
+  omr_column_word words[$];
+  int first_index;  // index of words[0] since reset
+  int head_take;  // clock in which core row 0 took the latest token
+  int pass[];  // clock in which each core passed the latest token to its stage
+  int hold_first[];  // clocks in which each core held the latest token
+  int hold_last[];
+  bit exact;  // every word so far was offered at its clock
+  bit waited;  // a token of the latest tag waited in a stage for the core below
+  int unknown_until;  // words never received may fill the FIFO up to this clock
+
+  function new(int core_rows);
+    pass = new[core_rows];
+    hold_first = new[core_rows];
+    hold_last = new[core_rows];
+    foreach (pass[r]) begin
+      pass[r] = -1000;
+      hold_first[r] = -1000;
+      hold_last[r] = -1000;
+    end
+    head_take = -1000;
+    exact = 1;
+    unknown_until = -1000;
+  endfunction
 endclass
 
 class omr_model;
@@ -160,6 +219,10 @@ class omr_model;
   int pruned_lost_certain;
   int pruned_lost_maybe;
 
+  // COLUMNS
+  omr_column_state columns[];
+  bit columns_unsure;  // a flush left the column clocks unknown
+
   // RESULTS
   int events_checked;
   int hits_checked;
@@ -182,6 +245,11 @@ class omr_model;
   int event_latency_max;
   int run_bcid;
   int last_tagged_close_lb;
+  int open_hits[int];  // possible losses by mask of OPEN_*
+  int open_stored;  // possible losses the chip later showed stored
+  int open_lost;  // and lost
+  int records_exact;  // records whose read clock is known exactly
+  int records_scheduled;
 
   function new(int core_rows_in, int core_cols_in, int depth, int tags, int latency_limit, int chip);
     core_rows = core_rows_in;
@@ -244,6 +312,9 @@ class omr_model;
     pruned_lost_certain = 0;
     pruned_lost_maybe = 0;
     last_tagged_close_lb = 0;
+    columns = new[core_cols];
+    foreach (columns[c]) columns[c] = new(core_rows);
+    columns_unsure = 0;
     now = 0;
     expire_stamp[0] = -max_latency - EXPIRY_MARGIN;
     expire_stamp[1] = -max_latency - EXPIRY_MARGIN;
@@ -610,11 +681,12 @@ class omr_model;
     if (entry.assoc == 2) low = min_int(low, entry.assoc_lb - 1);
   endfunction
 
-  // The builder takes the record of a triggered entry no later than the
-  // close, which the tag and FIFO decisions of later events may have lowered.
+  // The builder takes the record of a triggered entry before the root
+  // beats that must follow it and the close, which the tag and FIFO
+  // decisions of later events may have lowered.
   function int release_clock(omr_entry entry);
     if (entry.trigger_event == null || entry.trigger_event.timeout) return entry.release_ub;
-    return min_int(entry.release_ub, entry.trigger_event.close_ub - entry.word_clocks);
+    return min_int(entry.release_ub, entry.trigger_event.close_ub - 1 - entry.beats_after - entry.word_clocks);
   endfunction
 
   function void allocate(omr_entry entry);
@@ -637,6 +709,10 @@ class omr_model;
     if (possible < buffer_depth) entry.alloc = 1;
     else if (certain >= buffer_depth) entry.alloc = 0;
     else entry.alloc = 2;
+    if (entry.alloc == 2) begin
+      entry.open_causes = open_causes(entry);
+      open_hits[entry.open_causes] += entry.hits.size();
+    end
     if (entry.alloc != 0) region_live[entry.region].push_back(entry);
     if (entry.alloc == 0) lost_certain += entry.hits.size();
     if (entry.alloc == 2) lost_maybe += entry.hits.size();
@@ -649,8 +725,275 @@ class omr_model;
         if (other == entry) continue;
         release_bounds(other, low, high);
         if (low <= entry.m || other.alloc != 1) text = {text, $sformatf(" %0d to %0d", low, high)};
+        if ((low <= entry.m || other.alloc != 1) && other.triggered)
+          text = {text, $sformatf(" (crossing %0d, L1ID %0d, read %0d to %0d, close %0d to %0d)", other.m, other.trigger_event.l1id, other.read_lb,
+                                  release_clock(other), other.trigger_event.close_lb, other.trigger_event.close_ub)};
       end
       omr_log::debug(text);
+    end
+  endfunction
+
+  // CAUSES OF OPEN EDGES
+  function int open_causes(omr_entry entry);
+    int mask = 0;
+    foreach (entry.live_at_edge[i]) begin
+      omr_entry other = entry.live_at_edge[i];
+      int low;
+      int high;
+      release_bounds(other, low, high);
+      if (high <= entry.m || (other.alloc == 1 && low > entry.m)) continue;
+      if (other.alloc == 2) mask |= OPEN_EDGE;
+      else if (other.assoc == 2 && low == other.assoc_lb - 1) mask |= OPEN_ASSOCIATION;
+      else if (!other.triggered) mask |= OPEN_EXPIRY;
+      else if (other.trigger_event != null && !other.trigger_event.timeout && release_clock(other) < other.release_ub)
+        mask |= OPEN_READ_CLOSE;
+      else mask |= other.release_learnt ? OPEN_READ_LEARNT : OPEN_READ_BLOCK;
+    end
+    return mask;
+  endfunction
+
+  // A tally by cause mask as counts per cause, an outcome counted under
+  // every cause it had.
+  static function string cause_text(int tally[int]);
+    int counts[6];
+    foreach (tally[mask]) for (int b = 0; b < 6; b++) if (mask[b]) counts[b] += tally[mask];
+    return $sformatf("read up to the close %0d, up to a block take %0d, up to a shown edge %0d, expiry %0d, association %0d, other open edges %0d",
+                     counts[0], counts[1], counts[2], counts[3], counts[4], counts[5]);
+  endfunction
+
+  // COLUMN CLOCKS
+  // Nodes of the merge tree between a column and the builder. A link enters
+  // a node unless it is the last of its level with an even index.
+  function int tree_depth(int column);
+    int links = core_cols;
+    int link = column;
+    int depth = 0;
+    while (links > 1) begin
+      if (!(link == links - 1 && link % 2 == 0)) depth++;
+      link  = link / 2;
+      links = (links + 1) / 2;
+    end
+    return depth;
+  endfunction
+
+  // A tagged event's words in every column, at the clocks of the
+  // specification's section Readout order. The head offers the token from
+  // S + 25, and not before the clock after core row 0 took the token ahead.
+  // A core takes a token when it is offered and the core passed the token
+  // ahead to its stage at least a clock before. From a take in clock t it
+  // offers its i-th word (the token last) to the stage below in t + 2 + i,
+  // and a word moves down one core per clock. These are the earliest clocks,
+  // and the exact ones unless a stage refuses a word on the way, which only
+  // a core below that holds a token or a full end-of-column FIFO can make.
+  function void schedule_event(omr_exp_event item, omr_rx_event event_in);
+    int slot = item.issue_lb;
+    item.token_enter = new[core_cols];
+    item.record_enter = new[event_in.records.size()];
+    item.record_offer = new[event_in.records.size()];
+    item.record_exact = new[event_in.records.size()];
+    item.record_word = new[event_in.records.size()];
+    count_beats(item, event_in);
+    if (event_in.timeout || event_in.tag_error) begin
+      // the flush empties every column, and tags broadcast after it start afresh
+      foreach (columns[c]) columns[c] = new(core_rows);
+      columns_unsure = 1;
+      return;
+    end
+    item.scheduled = 1;
+    for (int c = 0; c < core_cols; c++) begin
+      omr_column_state column = columns[c];
+      int first[$];
+      int offer = max_int(slot + 25, column.head_take + 1);
+      int previous_first[] = column.hold_first;
+      int previous_last[] = column.hold_last;
+      bit waited = 0;
+      foreach (event_in.records[i]) if (event_in.records[i].column == c) first.push_back(i);
+      for (int r = 0; r < core_rows; r++) begin
+        int take = max_int(offer, column.pass[r] + 1);
+        int count = 0;
+        if (r > 0 && take > offer) waited = 1;
+        if (r == 0) column.head_take = take;
+        foreach (first[j]) begin
+          int index = first[j];
+          omr_column_word word;
+          if (event_in.records[index].core_row != r) continue;
+          word = new();
+          word.owner = item;
+          word.record = index;
+          item.record_offer[index] = take + 2 + count;
+          word.enter = item.record_offer[index] + core_rows - 1 - r;
+          item.record_enter[index] = word.enter;
+          word.beat_ub = record_beat_ub(event_in, index);
+          if (event_in.records[index].first_block < event_in.data_floor.size()) word.written_lb = event_in.data_floor[event_in.records[index].first_block];
+          item.record_word[index] = column.first_index + column.words.size();
+          word.readable = !event_in.stale && record_readable(item, event_in.records[index], item.record_offer[index] - 1);
+          // Each stage it passes must find the core below free of the token
+          // ahead. That core takes this tag's token only after the record.
+          for (int stage = r; stage < core_rows - 1; stage++) begin
+            int clock = item.record_offer[index] + stage - r;
+            if (clock >= previous_first[stage+1] && clock <= previous_last[stage+1]) word.hold_refused = 1;
+          end
+          column.words.push_back(word);
+          count++;
+        end
+        column.pass[r] = take + 1 + count;
+        column.hold_first[r] = take + 1;
+        column.hold_last[r] = take + 1 + count;
+        offer = take + 2 + count;
+      end
+      begin
+        omr_column_word token = new();
+        token.owner = item;
+        token.token = 1;
+        token.record = -1;
+        token.readable = 1;
+        token.enter = offer;
+        column.words.push_back(token);
+        item.token_enter[c] = offer;
+      end
+      if (waited) column.waited = 1;
+      while (column.words.size() > WORD_HISTORY) begin
+        void'(column.words.pop_front());
+        column.first_index++;
+      end
+      if (event_in.truncated || event_in.duplicate) column.unknown_until = 1 << 30;
+    end
+  endfunction
+
+  // A root beat carries one or two words of one column, and the token only
+  // behind a record of the last column. The builder takes one beat per clock,
+  // the root token no later than the clock before the close.
+  function void count_beats(omr_exp_event item, omr_rx_event event_in);
+    int counts[] = new[core_cols];
+    int seen[] = new[core_cols];
+    int earlier = 0;
+    item.record_beats_before = new[event_in.records.size()];
+    item.record_beats_after = new[event_in.records.size()];
+    foreach (event_in.records[i]) if (event_in.records[i].column < core_cols) counts[event_in.records[i].column]++;
+    foreach (event_in.records[i]) begin
+      int column = event_in.records[i].column;
+      int later = 0;
+      if (column >= core_cols) continue;
+      for (int c = column + 1; c < core_cols; c++) later += (counts[c] + 1) / 2;
+      item.record_beats_before[i] = earlier + seen[column] / 2;
+      item.record_beats_after[i] = later + (counts[column] - seen[column] - 1) / 2;
+      seen[column]++;
+      if (seen[column] == counts[column]) earlier += (counts[column] + 1) / 2;
+    end
+  endfunction
+
+  // A core emits a record only into room. From its own stage down, a column
+  // holds at most two words in each stage (its two entries) and 16 in the
+  // end-of-column FIFO, and words leave the FIFO in column order, so the
+  // word that many places before the record had left the FIFO by its read.
+  // A record that leaves the FIFO finds at most four words in each node on
+  // its path, and records leave the nodes only at the builder, so the record
+  // that many records before it was taken by the builder no later. The
+  // builder takes one root beat per clock from the clock after the header.
+  // The formatter holds no more blocks ahead of a record's beat than ahead of
+  // a trailer (section Lanes), so the beat is written after the thirteenth
+  // event block before its first bit entered the block FIFO, one block more
+  // than the trailer's bound to be safe.
+  function int capacity_read_lb(int column, int word_index, int core_row);
+    omr_column_state state = columns[column];
+    int place = word_index - state.first_index - (2 * (core_rows - core_row) + EOC_FIFO_DEPTH);
+    int records = 0;
+    if (word_index - state.first_index >= state.words.size()) return -1000;
+    while (place >= 0 && state.words[place].token) place--;
+    for (int w = place; w >= 0; w--) begin
+      omr_column_word word = state.words[w];
+      if (word.token) continue;
+      if (records == 4 * tree_depth(column)) return max_int(word.owner.pop_lb + 1 + word.owner.record_beats_before[word.record], word.written_lb);
+      records++;
+    end
+    return -1000;
+  endfunction
+
+  // Latest clock of the builder's take of a record's beat. The beat comes
+  // before the root token, and five clocks before the data block it
+  // completes enters the block FIFO, unless the trailer completes it.
+  function int record_beat_ub(omr_rx_event event_in, int index);
+    rx_record_t record = event_in.records[index];
+    if (record.last_block < event_in.data_take.size() - int'(event_in.partial)) return event_in.data_take[record.last_block] - TRAILER_TO_LANE;
+    return 1 << 30;
+  endfunction
+
+  // A code is written by the end of the crossing after the pulse ends or
+  // its count reaches the limit, so an entry whose pulses all ended is
+  // readable from the crossing after that.
+  function bit record_readable(omr_exp_event item, rx_record_t record, int clock);
+    int key = (record.column << 16) | (record.core_row << 8) | record.region;
+    if (!entries_at.exists(item.n)) return 0;
+    foreach (entries_at[item.n][i]) begin
+      omr_entry entry = entries_at[item.n][i];
+      int last = 0;
+      if (entry.alloc == 0 || entry.hits.size() == 0) continue;
+      if (((entry.hits[0].col / 8) << 16 | (entry.hits[0].row / 8) << 8 | region_of(entry.hits[0].row, entry.hits[0].col)) != key) continue;
+      foreach (entry.hits[j]) begin
+        if (entry.hits[j].length < 0) return 0;
+        last = max_int(last, entry.hits[j].m + min_int(entry.hits[j].length, entry.hits[j].limit));
+      end
+      foreach (entry.moved_in[j]) begin
+        if (entry.moved_in[j].length < 0) return 0;
+        last = max_int(last, entry.moved_in[j].m + min_int(entry.moved_in[j].length, entry.moved_in[j].limit));
+      end
+      return clock >= PHASES * (last + 2);
+    end
+    return 0;
+  endfunction
+
+  // Latest clock in which a word leaves its FIFO. A record reaches the
+  // builder at least one clock per node later, ahead of the beats that must
+  // follow it, and every word of a tag leaves before the builder takes the
+  // root token.
+  function int word_leave_ub(omr_column_word word, int column);
+    int close_ub = word.owner.close_ub;
+    if (word.token) return close_ub - 1 - (tree_depth(column) > 0 ? 1 : 0);
+    return min_int(close_ub - 1 - word.owner.record_beats_after[word.record], word.beat_ub) - tree_depth(column);
+  endfunction
+
+  // The FIFO may hold 16 words at the start of clock x only if the word 16
+  // places ahead of the one offered in x may not have left by x - 1.
+  function bit fifo_may_be_full(int column, int index, int clock);
+    omr_column_state state = columns[column];
+    int ahead = index - 16 - state.first_index;
+    if (clock <= state.unknown_until) return 1;
+    if (index - 16 < 0) return 0;
+    if (ahead < 0) return 1;
+    return word_leave_ub(state.words[ahead], column) >= clock;
+  endfunction
+
+  // Once the close bounds of the event are known, a word is exact when no
+  // word ahead of it in its column could have been refused on its way and
+  // its own entry was readable. A column starts exact again when the token
+  // ahead surely entered its FIFO before the head could offer the next one.
+  function void certify_event(omr_exp_event item, omr_rx_event event_in);
+    if (event_in.timeout || event_in.tag_error) return;
+    foreach (item.record_exact[i]) item.record_exact[i] = 0;
+    for (int c = 0; c < core_cols; c++) begin
+      omr_column_state column = columns[c];
+      bit exact = column.exact;
+      int last = column.words.size() - 1;
+      int first = last;
+      while (first > 0 && column.words[first-1].owner == item) first--;
+      if (!exact && first > 0) begin
+        omr_column_word ahead = column.words[first-1];
+        int enter_ub = word_leave_ub(ahead, c) - 1;
+        exact = enter_ub < item.issue_lb + 25;
+      end
+      if (columns_unsure) exact = 0;
+      for (int w = first; w <= last; w++) begin
+        omr_column_word word = column.words[w];
+        exact &= word.readable;
+        if (word.record >= 0) begin
+          item.record_exact[word.record] = exact;
+          records_exact += int'(exact);
+          records_scheduled++;
+        end
+        exact &= !word.hold_refused && !fifo_may_be_full(c, column.first_index + w, word.enter);
+      end
+      column.exact = exact && !column.waited;
+      column.waited = 0;
     end
   endfunction
 
@@ -674,6 +1017,8 @@ class omr_model;
       end
       if (!seen && !plain) continue;
       entry.alloc = seen ? 1 : 0;
+      if (seen) open_stored += entry.hits.size();
+      else open_lost += entry.hits.size();
       learn_edge(entry, seen);
     end
   endfunction
@@ -731,7 +1076,10 @@ class omr_model;
         int order;
         if (!other.triggered || !other.surely_triggered || other.assoc != 0 || other.alloc != 1) continue;
         order = (other.read_order > pivot.read_order) ? 1 : (other.read_order < pivot.read_order) ? -1 : later;
-        if (read_before && order <= 0) other.release_ub = min_int(other.release_ub, clock);
+        if (read_before && order <= 0 && clock < other.release_ub) begin
+          other.release_ub = clock;
+          other.release_learnt = 1;
+        end
         if (!read_before && order >= 0) other.read_lb = max_int(other.read_lb, clock);
         omr_log::check(other.read_lb <= release_clock(other), $sformatf("entry of crossing %0d in region %0d: the edges its core took leave no clock for its read (%0d to %0d)",
                                                                         other.m, region, other.read_lb, release_clock(other)));
