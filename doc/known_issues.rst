@@ -21,27 +21,31 @@ Failing tests
 -------------
 
 - Test ``top_dr1_tags_dry``: the model leaves too many outcomes open. On
-  seeds 1, 2 and 3 it left 208, 259 and 286 possible losses against a limit
-  of 35 or 36, and 80, 81 and 79 lost flags against 14. On the RTL with the
-  column ready from the core's flops seed 1 leaves 212 and 82 (211 and 82
-  on the RTL just before that change), and seeds 2 and 3 were not run
-  again. Open empty flags are
-  within the limit of 14 on seeds 1 and 2 and one over on seed 3. The output
-  falls behind by up to 263 crossings, and a triggered entry stays open across
-  a release window of about 27 crossings, from its earliest read to the
-  builder's take of its record. Deciding these edges needs two rules the
-  specification does not give: how many words the end-of-column FIFO and the
-  merge nodes hold, and that a core reads at its Readout order bound unless a
-  full end-of-column FIFO holds its column. No hit or flag disagreed with the
+  seeds 1, 2 and 3 it leaves 206, 247 and 273 possible losses against a
+  limit of 36, 35 and 35, 79, 73 and 75 lost flags against 14, and 14, 13
+  and 15 empty flags against 14. The model now places each column's reads
+  at the clocks of the specification (section Readout order), bounds them
+  by the words the column buffers hold and by the root beats of each
+  event, which took 2 to 10 % off the possible losses. About 80 % of the
+  open hits on seed 1 belong to a column whose end-of-column FIFO was full
+  or whose core waited behind another tag's token, and once a stage may
+  have refused a word the specification gives no clock at which the held
+  words move again. Of the 206 open hits of seed 1 the chip later showed
+  136 stored and 16 lost, so their reads were earlier than the model can
+  prove. Deciding them needs the clocks of a column stage after a refusal,
+  of the FIFO's beats into the merge node and of the builder's room, which
+  the specification does not give. No hit or flag disagreed with the
   model.
-- Test ``top_ecr_tags_flood``: on seeds 1, 2 and 3 it leaves 14, 10 and 11
-  lost flags open against a limit of 6, and 6, 9 and 6 empty flags against 6.
-  Possible losses (10, 7 and 13) are within their limit of 45. On one lane
-  the closes of the events ahead are bounded from above only by the lane
-  take, hundreds of crossings late, because the specification gives no upper
-  bound on when a block waiting in the formatter enters the block FIFO once a
-  lane frees a place. The ECR was executed while the tag pool was dry, and no
-  hit or flag disagreed with the model.
+- Test ``top_ecr_tags_flood``: on seeds 1, 2 and 3 it leaves 13, 8 and 7
+  lost flags open against a limit of 6, and 6, 9 and 6 empty flags against
+  6. Possible losses (7, 6 and 10) are within their limit of 45. Most open
+  windows run from the bound set by the room in the column buffers up to
+  the event's close, early in the flood before the output fills. The rule
+  of the block FIFO (a waiting block enters in the clock after a lane
+  frees a place) cannot close them, because the lanes never show that a
+  block was waiting, and the specification gives no upper bound on when a
+  block reaches the formatter's output register. The ECR was executed
+  while the tag pool was dry, and no hit or flag disagreed with the model.
 
 Features not yet built
 ----------------------
