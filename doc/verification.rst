@@ -405,7 +405,13 @@ the earliest close the readout timing allows to the lane taking its trailer,
 less what the later decisions show. Empty flags are fewer than hits, so their
 limit is a larger share of a smaller count.
 
-The specification bounds a read or a close from above only through the lanes,
+The model places each column's reads at the clocks of the specification
+(section Readout order) as long as no stage of the column may have refused
+a word, and it bounds every read by the words the column buffers hold ahead
+of it and every take by the root beats of its event. Each run prints which
+window left each open loss and lost flag open. Once a column may be held,
+by a full end-of-column FIFO or a token of another tag below, the
+specification bounds a read or a close from above only through the lanes,
 so behind a full block FIFO or a busy merge tree the window of an entry or a
 close spans the whole backlog. A trigger in every crossing then puts each tag,
 descriptor and buffer decision within a few clocks of a close or a read, and
