@@ -135,18 +135,17 @@ part of a finding that no test or run covers.
        matrix model at the column interface, calibrated against the RTL
        columns. Region targets run on RTL regions and on the RTL chip.
      - ``make perf``, not in CI. ``tb_perf_link`` runs ``design`` and
-       ``raised`` at full size on the present RTL but for the last change of
-       the end-of-column FIFO (known issues), with the column delay
+       ``raised`` at full size on the present RTL, with the column delay
        calibrated by the ``tb_perf_top`` run ``design_48x2`` of the same RTL,
-       which has all its 20,000 triggers there (6,000 by ``make perf``, the
-       rest started by hand from its binary). The region targets come from
-       ``tb_perf_buffer`` (a model, no RTL), from ``tb_perf_region`` and from
-       the ``tb_perf_top`` runs ``design_8x8`` and ``raised_8x8``, all three
-       on the RTL with the lost-hit flag, before the sampler, the token
-       hand-over and the registered matrix boundary. At 192 x 224 only the
-       short one-lane run at 1.5 times the rate was made, on that same RTL,
-       so the region targets have no cross-check there at the design point
-       (known issues).
+       which has all its 20,000 triggers there (ten segments started by hand
+       from the binary of ``make perf``). The region targets come from
+       ``tb_perf_buffer`` (a model, no RTL), from ``tb_perf_region`` on the
+       RTL with the lost-hit flag, before the sampler, and from the
+       ``tb_perf_top`` runs ``design_8x8`` and ``raised_8x8`` of the present
+       RTL (20,000 triggers each). At 192 x 224 only the short one-lane run
+       at 1.5 times the rate was made (500 triggers, present RTL), so the
+       region targets have no cross-check there at the design point (known
+       issues).
    * - R2-1
      - Association by index after the earlier entry was released and its slot
        reused: a small hit moves into an unrelated later crossing.
@@ -382,10 +381,10 @@ part of a finding that no test or run covers.
        the full chip loads four.
      - ``top_buffer_fill`` and the flag check in every top-level test.
        ``make perf`` section ``top`` runs ``raised_8x8`` (20,000 triggers)
-       and ``one_lane_24x28`` (300 triggers) of ``tb_perf_top`` with the flag
-       check (performance note). Both were run on the RTL with the lost-hit
-       flag, before the sampler, the token hand-over and the registered
-       matrix boundary, and not again to completion (known issues).
+       and ``one_lane_24x28`` of ``tb_perf_top`` with the flag check
+       (performance note). On the present RTL ``raised_8x8`` ran 20,000
+       triggers and ``one_lane_24x28`` 500, every event that missed a hit
+       flagged in both.
    * - LF-4
      - The flag makes a region overflow visible but does not turn it into a
        truncation, so claiming the 1.5x clause met because losses are flagged

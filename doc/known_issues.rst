@@ -92,12 +92,13 @@ Features not yet built
 - On the present RTL ``make perf`` repeated the column calibration (126
   clocks, one more than before), the full-size link runs at the design point
   and at 1.5 times the rate, and the 8 x 8 chip at 1.5 times the rate (ten
-  segments, 20,000 triggers), all with the figures of the earlier runs. The
-  8 x 8 and 48 x 2 chips at the design point reached only 4,000 triggers
-  each (no hit lost), and the one-lane run at 192 x 224 only 250 triggers,
-  so their rows in the README are from earlier RTL: the 8 x 8 design point
-  from the RTL with the lost-hit flag, the 48 x 2 chip from the RTL with the
-  take-while-free hand-over, the one-lane run from the RTL with the flag.
+  segments, 20,000 triggers), all with the figures of the earlier runs, and
+  took the 8 x 8 and 48 x 2 chips at the design point to 20,000 triggers
+  each and the one-lane run at 192 x 224 to 500. The region runs of
+  ``tb_perf_region`` (the overflow against the loss model at three raised
+  rates) were not repeated, although the pixel region they read has gained
+  the discriminator sampler since, so their rows are from the RTL with the
+  lost-hit flag. The region model reads no RTL.
 - The layout key hashes every file under ``rtl/include``, so a change of the
   simulation-only assertion macros changes the key of every unit and reruns
   its layout, although synthesis reads none of it.

@@ -237,14 +237,15 @@ Results
    * - inefficiency on the RTL chip, 8 x 8 cores
      - below 0.1 %, 20,000 triggers
      - 0.0066 % (5 of 76,199 hits)
-     - ``omr_top`` with the lost-hit flag, 20,000 triggers in ten segments
-       (seeds 1 to 10), started by hand with the plusargs of ``make perf``
+     - ``omr_top`` of the present RTL, 20,000 triggers in ten segments
+       (seeds 1 to 10), started by hand with the plusargs of ``make perf``,
+       with the same figures as on the RTL with the lost-hit flag
      - pass
    * - inefficiency on the RTL chip, 48 x 2 cores
      - below 0.1 %, 20,000 triggers
-     - 0.0009 % (1 of 113,571 hits)
-     - ``omr_top`` with the take-while-free hand-over, 20,000 triggers:
-       seeds 1 to 3 (2,000 each) and seeds 4 to 17 (1,000 each)
+     - 0.0018 % (2 of 113,726 hits)
+     - ``omr_top`` of the present RTL, 20,000 triggers in ten segments
+       (seeds 1 to 10), started by hand with the plusargs of ``make perf``
      - pass
    * - region overflow at 2.5 x
      - within 25 % of the model
@@ -296,10 +297,10 @@ Results
      - pass
    * - 1.5 x design rate, lost-hit flag, one lane at 192 x 224
      - every event that misses a hit flagged (no target of its own)
-     - 7 of 300 events flagged, none missing a hit without the flag, nothing
-       lost after the regions, payload 66.0 % of one lane
-     - ``omr_top`` at 24 x 28 cores on one lane with the lost-hit flag, 300
-       triggers, seed 1
+     - 15 of 500 events flagged, none missing a hit without the flag,
+       nothing lost after the regions, payload 70.6 % of one lane
+     - ``omr_top`` of the present RTL at 24 x 28 cores on one lane, 500
+       triggers in two segments (seeds 1 and 2)
      - pass
    * - 1.5 x design rate, region buffers
      - nothing lost but flagged truncations
@@ -424,15 +425,17 @@ here. The 4,000 triggers of the earlier run below are from the RTL before the
 flag.
 
 The 192 x 224 chip (24 x 28 cores) was run at 1.5 times the rate on one lane,
-which loads that lane about as the full chip loads four, over 300 triggers
-with seed 1 (``one_lane_24x28`` of ``make perf``, section ``top``, on the RTL
-with the lost-hit flag). The payload was 66.0 % of one-lane capacity. Of
-17,879 hits of triggered crossings, 8 (0.045 %) were lost to region
-overflow, none of them drain-busy, and none after the regions. Seven events
-carried the lost flag, every event that missed a hit among them. The chip
-refused 393 leading edges over all crossings, one of them drain-busy, in
-agreement with the buffer rule. No column stalled. The 99.9th-percentile
-latency was 4.9 us, which has no target on one lane.
+which loads that lane about as the full chip loads four, over 500 triggers
+in two segments of 250 (``one_lane_24x28`` of ``make perf``, section
+``top``, seeds 1 and 2, on the present RTL, 62 minutes each). The payload
+was 70.6 % of one-lane capacity. Of 29,920 hits of triggered crossings, 18
+(0.060 %) were lost to region overflow, none of them drain-busy, and none
+after the regions. Fifteen events carried the lost flag, every event that
+missed a hit among them. The chip refused 697 leading edges over all
+crossings, none drain-busy, in agreement with the buffer rule. No column
+stalled. The 99.9th-percentile latency was 7.05 us, which has no target on
+one lane. On the RTL with the lost-hit flag 300 triggers had given 8 of
+17,879 hits lost, seven events flagged and 66.0 % of the lane.
 
 The run at 1.5 times the rate has segments with seeds 1 and 2 of 2,000
 triggers each, started by hand with the plusargs of ``make perf`` and merged
@@ -462,20 +465,16 @@ the rate, the figures of the table. The model repeated the two segments at
 10, 20,000 triggers) gave the table's figures exactly: 52 of 113,348 hits
 lost to region overflow, none drain-busy, none after the regions, 1,843
 refused edges in agreement with the buffer rule, and 71 events flagged with
-none missing a hit without the flag. No assertion failed in any segment.
+none missing a hit without the flag. The 8 x 8 chip at the design point
+(``design_8x8``, seeds 1 to 10) gave its earlier figures exactly, 5 of
+76,199 hits lost to region overflow and none after the regions, and the
+48 x 2 chip (``design_48x2``, seeds 1 to 10) lost 2 of 113,726, both flagged,
+with none after the regions and no column stall. No assertion failed in any
+segment.
 
 Not run
 -------
 
-- The 8 x 8 chip at the design point reached 4,000 of its 20,000 triggers
-  on the present RTL (seeds 1 and 2, none of 15,266 hits lost) and the
-  48 x 2 chip 4,000 (seeds 1 and 2, none of 22,437 lost), so their rows in
-  the table are from earlier RTL.
-- The one-lane run at 192 x 224 took 250 triggers on the present RTL (seed
-  1, 62 minutes): 8 of 14,982 hits lost to region overflow, none
-  drain-busy, none after the regions, 6 events flagged with every event that
-  missed a hit among them, and 64.8 % of one lane. Its row in the table is
-  the run of 300 triggers on the RTL with the lost-hit flag.
 - The drain-busy share of the full-size matrix at 1.5 times the rate was not
   measured, and neither was the region occupancy caused by column
   back-pressure.
