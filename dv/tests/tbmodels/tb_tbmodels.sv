@@ -203,9 +203,10 @@ module tb_tbmodels;
           omr_rx_event want = sent.pop_front();
           bit same = got.decode_ok && got.l1id == want.l1id && got.bcid == want.bcid && got.trigger_tag == want.trigger_tag &&
                      got.position == want.position && got.empty == want.empty && got.lost == want.lost && got.count == want.count && got.records.size() == want.records.size();
-          // last_block is the receiver's own bookkeeping, not decoded data
+          // first_block and last_block are the receiver's own bookkeeping, not decoded data
           if (same) foreach (want.records[i]) begin
             rx_record_t decoded = got.records[i];
+            decoded.first_block = want.records[i].first_block;
             decoded.last_block = want.records[i].last_block;
             if (decoded != want.records[i]) same = 0;
           end
