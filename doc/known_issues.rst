@@ -64,8 +64,8 @@ Features not yet built
     the failing flops at BC (by 8 and 28 ps on the two worst paths), and the hold margin of 20 ps used by
     the repairs after clock-tree synthesis and global routing is smaller
     than what the detailed route's parasitics moved. A second run on the
-    same sources matched the first at every stage up to global routing and
-    was still in its detailed route when this landing closed.
+    same sources matched the first at every stage up to global routing, and
+    its detailed route was stopped unfinished.
   - The matrix at 8 x 8 cores cannot be placed on this machine by the
     present flow set-up. Detailed placement was stopped by the kernel twice,
     the second time alone at 24.3 GB in legalization.

@@ -995,8 +995,10 @@ The core, the matrix and the periphery do not meet the rule.
 - A second run of the core on the same sources wrote layout databases
   identical to the first run's at every stage from synthesis to global
   routing (the same SHA-1 in the flow's log). Its detailed route was stopped
-  once to free memory for the matrix and started again with six threads.
-  It had not finished when this landing closed.
+  once to free memory for the matrix and started again with six threads at
+  the lowest priority, and we stopped it in the last part of its first
+  iteration (2,849 violations left at 90 %) to give the machine to the
+  final CI run.
 - The matrix did not get past detailed placement. Its power grid took 12.0
   GB. Detailed placement was stopped by the kernel twice, at 13.7 GB while
   the periphery and the core ran beside it, and at 24.3 GB, 33 seconds into
