@@ -134,9 +134,8 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
-- ``.ci/run`` was last timed on two cores (``taskset -c 0,1``, 64 minutes)
-  beside layout and statistics runs on the other six, not on an idle
-  eight-core machine, so the half-hour aim is not shown there.
+- ``.ci/run`` was last timed alone on a six-core machine (1,268 s), not on
+  an idle eight-core machine.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

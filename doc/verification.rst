@@ -493,8 +493,9 @@ should stay below 2 % with or without pressure. Hits across a latency
 write are not limited, because the specification lets every one of them be
 missing.
 
-On the present RTL (column ready from the core's flops) ``.ci/run`` on two
-cores passed 75 of the 77 tests of ``make test``, with ``top_boundary`` and ``top_seu_bcast`` among them. The two that failed are ``top_dr1_tags_dry`` and
+On the present RTL ``.ci/run`` on six cores passed 77 of the 79 tests of
+``make test``, with ``top_boundary``, ``top_seu_bcast``, ``top_lost_runs``
+and ``top_cal_busy`` among them. The two that failed are ``top_dr1_tags_dry`` and
 ``top_ecr_tags_flood``, which exceed their open-outcome limits and are listed
 in the known issues with their figures. The table below is from the RTL
 before those changes and was not taken again.
@@ -742,7 +743,7 @@ the unit tests that build the core as plain RTL (``pixel_region``, ``core``,
      - 99 % (755 of 759)
    * - cover points
      - all
-     - 46 of 46
+     - 50 of 50
 
 The figures come from the tests of this landing, with the core-library counts
 of the top-level tests and of ``matrix`` left out.

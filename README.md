@@ -78,13 +78,12 @@ fails if any of them did. The job counts follow `nproc` (on two cores two
 tests, two mutants and two proofs at once, each build with two compile
 jobs), and `.ci/run` installs ccache, so that only the first build compiles
 the Verilator runtime. On the present main a run on a clean clone with an
-empty HOME, held to two cores by `taskset -c 0,1` while layout and statistics
-runs used the other six of an eight-core machine, passed in 3,856 s
-(64 minutes). `make test` was the longest lane at 3,854 s, and the other lane
-(`make lint` 524 s, `make elab` 98 s, `make formal` 747 s, `make mutants`
-1,765 s) took 3,134 s. It has not been timed on an idle eight-core machine
-since the job counts changed. `make perf` installs SciPy from PyPI
-for the loss model.
+empty HOME, alone on a six-core machine, passed in 1,268 s (21 minutes).
+`make test` (79 tests, four at a time) took 1,222 s in one lane, and the
+other lane (`make lint` 189 s, `make elab` 59 s, `make formal` 269 s,
+`make mutants` 751 s) took 1,268 s. The landing check of the previous
+landing took 1,341 s. It has not been timed on an eight-core machine.
+`make perf` installs SciPy from PyPI for the loss model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
 (8 x 8 cores). It hardens the pixel region, the end-of-column FIFO, the merge
@@ -157,7 +156,7 @@ calibrated against RTL columns. The RTL chip is run in segments with their own
 seeds, which are merged into one figure.
 
 `make coverage` measured 95 % of RTL lines (803 of 837) and 99 % of RTL
-branches (755 of 759) with every point hit, and all 46 cover points (goal
+branches (755 of 759) with every point hit, and all 50 cover points (goal
 90 %, 90 % and all). The 192 x 224 matrix is reached by a short run of four
 triggers in `make test`.
 
