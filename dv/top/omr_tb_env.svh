@@ -712,10 +712,9 @@ class omr_env;
       core_row = (key >> 8) & 8'hFF;
       foreach (event_in.records[r]) begin
         rx_record_t record = event_in.records[r];
-        int record_key = (record.column << 16) | (record.core_row << 8) | record.region;
+        int record_key = record_region_key(record);
         if (record.column == column && record_key < key) ahead++;
-        if (record_key == key && record.last_block < event_in.data_take.size() - int'(event_in.partial))
-          beat_ub = min_int(beat_ub, event_in.data_take[record.last_block] - TRAILER_TO_LANE);
+        if (record_key == key) beat_ub = min_int(beat_ub, model.record_beat_ub(event_in, r));
         if (record_key == key && item.scheduled) begin
           entry.beats_after = item.record_beats_after[r];
           entry.read_lb = max_int(item.record_offer[r] - 2, model.capacity_read_lb(column, item.record_word[r], core_row));
@@ -755,7 +754,7 @@ class omr_env;
     else if (limit != 0) omr_log::check(event_in.count <= limit, $sformatf("%s: %0d records over the limit %0d", name, event_in.count, limit));
     foreach (event_in.records[i]) begin
       rx_record_t record = event_in.records[i];
-      int key = (record.column << 16) | (record.core_row << 8) | record.region;
+      int key = record_region_key(record);
       model.records_seen++;
       omr_log::check(key > previous_key, $sformatf("%s: record %0d (column %0d, core row %0d, region %0d) out of order", name, i,
                                                      record.column, record.core_row, record.region));
@@ -838,10 +837,6 @@ class omr_env;
       slot.hit.limit = 15;
       hits[other] = slot;
     end
-  endfunction
-
-  function int hit_key(omr_hit hit);
-    return ((hit.col / 8) << 16) | ((hit.row / 8) << 8) | region_of(hit.row, hit.col);
   endfunction
 
   // READBACK, STATUS, MARKERS

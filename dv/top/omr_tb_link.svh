@@ -20,6 +20,11 @@ typedef struct {
   int last_block;  // data block that holds the last bit of the record
 } rx_record_t;
 
+// Column, core row and region of a record as one number, in readout order
+function automatic int record_region_key(rx_record_t record);
+  return (record.column << 16) | (record.core_row << 8) | record.region;
+endfunction
+
 typedef struct {
   int crossing;
   int addr;

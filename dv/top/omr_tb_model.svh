@@ -26,6 +26,11 @@ class omr_hit;
   endfunction
 endclass
 
+// Key of the region that holds a hit, in the form of record_region_key
+function automatic int hit_key(omr_hit hit);
+  return ((hit.col / 8) << 16) | ((hit.row / 8) << 8) | region_of(hit.row, hit.col);
+endfunction
+
 class omr_entry;
   int region;
   int m;
@@ -922,13 +927,13 @@ class omr_model;
   // its count reaches the limit, so an entry whose pulses all ended is
   // readable from the crossing after that.
   function bit record_readable(omr_exp_event item, rx_record_t record, int clock);
-    int key = (record.column << 16) | (record.core_row << 8) | record.region;
+    int key = record_region_key(record);
     if (!entries_at.exists(item.n)) return 0;
     foreach (entries_at[item.n][i]) begin
       omr_entry entry = entries_at[item.n][i];
       int last = 0;
       if (entry.alloc == 0 || entry.hits.size() == 0) continue;
-      if (((entry.hits[0].col / 8) << 16 | (entry.hits[0].row / 8) << 8 | region_of(entry.hits[0].row, entry.hits[0].col)) != key) continue;
+      if (hit_key(entry.hits[0]) != key) continue;
       foreach (entry.hits[j]) begin
         if (entry.hits[j].length < 0) return 0;
         last = max_int(last, entry.hits[j].m + min_int(entry.hits[j].length, entry.hits[j].limit));
@@ -956,9 +961,9 @@ class omr_model;
   // places ahead of the one offered in x may not have left by x - 1.
   function bit fifo_may_be_full(int column, int index, int clock);
     omr_column_state state = columns[column];
-    int ahead = index - 16 - state.first_index;
+    int ahead = index - int'(EOC_FIFO_DEPTH) - state.first_index;
     if (clock <= state.unknown_until) return 1;
-    if (index - 16 < 0) return 0;
+    if (index - int'(EOC_FIFO_DEPTH) < 0) return 0;
     if (ahead < 0) return 1;
     return word_leave_ub(state.words[ahead], column) >= clock;
   endfunction
