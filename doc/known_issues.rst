@@ -143,13 +143,8 @@ Features not yet built
   skew.
 - A hardened unit without a reset synchronizer of its own (the pixel region
   and the periphery's macros) times its reset port like a data input, with
-  the same budget as its other inputs. On the earlier budget of 70 ps the
-  pixel region missed removal at the slow corner by 5 ps on that port (its
-  worst WC hold), which the sign-off rule, hold at the fast corner, does not
-  cover. On the present budget the pixel region has +88 ps of removal at
-  WC and +21 ps at BC, and the trigger manager +146 ps and +21 ps. The
-  parent times the real path from its synchronizer through the macro's
-  model.
+  the same budget as its other inputs. The parent times the real path from
+  its synchronizer through the macro's model.
 - ``gate_top`` runs a periphery of two columns synthesized with the settings
   of ``make synth``, because the periphery netlists have 56 columns, and
   ``gate_chip`` runs the 56-column periphery at 1 x 56 cores instead. Under

@@ -1353,5 +1353,6 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
 Slacks are in ps, with the total negative slack in parentheses. Cells
 count every standard cell of the unit's own level, hold buffers included,
 and run time is the sum of the stage logs. The sign-off rule is every net
-routed, no DRC violation, no negative setup or recovery slack at WC and no
-negative hold or removal slack at BC.
+routed, no DRC violation, and no negative setup, hold, recovery or removal
+slack at either corner, besides the sampling bound of the pixel region and
+the core.

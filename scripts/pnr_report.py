@@ -113,8 +113,7 @@ def read_unit(unit):
 def passes(row):
     slack = row["slack"]
     return (row["routed"] == row["nets"] and row["drc"] == 0
-            and slack[("WC", "setup")][0] >= 0 and slack[("BC", "hold")][0] >= 0
-            and slack[("WC", "recovery")][0] >= 0 and slack[("BC", "removal")][0] >= 0
+            and all(slack[check][0] >= 0 for check in CORNER_CHECKS)
             and all(slack[(corner, "sampling")][0] >= 0 for corner in ("WC", "BC")
                     if (corner, "sampling") in slack))
 
