@@ -135,7 +135,8 @@ asynchronous input is ``discriminator_i``.
   pin, which is at most 800 ps (the tolerance of the sampling instant). The
   clock insertion delay moves every pixel alike and is not part of it.
 - ``lane_word_o`` changes on the clock edge that starts phase 0 and holds for
-  the crossing.
+  the crossing, so the serializers take it on the falling edge of
+  ``bx_clk_o``.
 
 Every pixel enters a two-stage sampler. Stage one is the only flop that
 ``discriminator_i`` reaches and loads on the sampling instant. Stage two loads
@@ -208,8 +209,10 @@ trigger, record, readback or block from before the reset is sent after it.
      - Nothing is decoded before lock, so every register keeps its reset value
        until the first write after lock. With sync frames from crossing 0 and
        the reset ``lock_syncs`` of 4, the first decoded frame ends in crossing
-       19. The earliest write (``WRREG`` in crossings 16 to 19, ``DATA`` in 20
-       to 23) is decided in crossing 25 and takes effect as any write does.
+       19. The earliest write (``WRREG`` in crossings 16 to 19, three
+       ``DATA`` frames in 20 to 31) is decided in crossing 33 and takes effect
+       as any write does. The earliest read (``RDREG`` in 16 to 19, ``DATA``
+       in 20 to 23) is decided in crossing 25.
    * - ``adc_valid_i``
      - Ignored, because no conversion is outstanding.
 
@@ -559,8 +562,12 @@ pulse and enabling it while its sample is one gives a leading edge.
 
 The ToT is counted in crossings from the leading edge. A pulse of ``T`` samples
 gets code ``T`` when ``T`` is below the truncation limit ``tot_limit``, and the
-overflow code 15 otherwise. The code is written when the pulse ends or when the
-count reaches the limit, whichever is first. A limit of 0 acts as 15. A pixel
+overflow code 15 otherwise. The code is written at the strobe at which the
+pulse ends, or with code 15 at the first strobe at which the pulse is still
+high and its count, that sample included, is at or above the limit,
+whichever is first. A limit written below a running count therefore writes
+code 15 at the next strobe if the pulse is still high there. A limit of 0
+acts as 15. A pixel
 whose count reached the limit takes no new leading edge until its
 discriminator has been low for one sample.
 
@@ -649,7 +656,9 @@ holds token ``T`` emits, one per clock, a record for every region with an entry
 tagged ``T``, in region order. It waits at the lowest-numbered tagged entry
 that is not yet readable, and passes the token on after its last record. The
 region releases a read entry on the edge that ends the clock after the one in
-which its record leaves the core.
+which the core readout passes its record into the core's column stage (clock
+``t + 1 + i`` for the ``i``-th record after a take in clock ``t``, when the
+entries are readable and nothing is refused).
 
 Each column therefore delivers, per tag, records sorted by core row and then
 region, followed by the token. The end-of-column FIFO adds the column index,
@@ -810,6 +819,86 @@ A word moves when valid and ready are both high on a clock edge. Valid, once
 high, stays high with stable data until the word moves. The hits lost in one
 crossing arrive over up to ``CORE_ROWS + 1`` clocks, and the periphery adds
 every clock's count.
+
+.. list-table:: ``bcast_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``bx_strobe``
+     - 1
+     - last clock (phase 7) of a crossing
+   * - ``bx_stamp``
+     - 9
+     - time stamp of that crossing
+   * - ``sample_strobe``
+     - 1
+     - sampling clock of the discriminators, phase 5
+   * - ``expire_valid``
+     - 1
+     - an expiry stamp is sent
+   * - ``expire_stamp``
+     - 9
+     - stamp whose untriggered entries are released
+   * - ``trig_valid``
+     - 1
+     - a trigger is sent
+   * - ``trig_stamp``
+     - 9
+     - stamp of the triggered crossing
+   * - ``trig_tag``
+     - 6
+     - internal tag of the trigger
+   * - ``flush``
+     - 1
+     - flush of watchdog recovery
+   * - ``tot_limit``
+     - 4
+     - ToT truncation limit (``FRONTEND`` [3:0]), 0 acts as 15
+   * - ``tw_enable``
+     - 1
+     - time-walk association on (``FRONTEND`` [4])
+   * - ``tw_threshold``
+     - 4
+     - small-hit threshold of time-walk association (``FRONTEND`` [8:5])
+   * - ``pixcfg.op``
+     - 2
+     - pixel configuration request for one clock: 0 none, 1 write, 2 read
+   * - ``pixcfg.column_mask``
+     - 56
+     - ``PIX_COLS``, bit ``c`` selects core column ``c`` for a write
+   * - ``pixcfg.pixel_mask``
+     - 8
+     - ``PIX_MASK``, bit ``k`` selects pixel column ``8c + k`` of every
+       selected core column for a write
+   * - ``pixcfg.row``
+     - 9
+     - ``PIX_ROW``, pixel row of a write or a read
+   * - ``pixcfg.read_column``
+     - 9
+     - ``PIX_READ_COL``, pixel column of a read
+   * - ``pixcfg.field_mask``
+     - 12
+     - ``PIX_FIELDS``, configuration bits that a write changes
+   * - ``pixcfg.data``
+     - 12
+     - ``PIX_DATA``, written pixel configuration
+
+The fields from ``tot_limit`` on carry the present register values in every
+clock, except ``pixcfg.op``, which is high for one clock per request. A core
+matches a request in two steps:
+
+- At the foot of column ``c`` a write is kept only when
+  ``column_mask[c]`` is set, and a read only when ``read_column[8:3]`` equals
+  ``c``. Any other request becomes none, and the column mask and
+  ``read_column[8:3]`` are cleared.
+- The core in core row ``r`` takes the request when ``row[8:3]`` equals ``r``.
+  A write sets, in pixel row ``row[2:0]`` of the core, the bits of
+  ``field_mask`` to ``data`` in every pixel column selected by
+  ``pixel_mask``. A read answers one clock later with the configuration of
+  pixel (``row[2:0]``, ``read_column[2:0]``) of the core. A row or column
+  outside the matrix matches no core, so a read gets no response.
 
 The valid bit, the token flag and the tag of a word are triplicated in every
 column stage, and ``down_valid_o`` is the voted main valid bit. A corrected copy
@@ -1266,8 +1355,11 @@ none. A service block is written only when no data block waits, or when at
 least ``service_slots`` minus one other blocks have been written since the
 previous service block. A waiting status block and a waiting readback take
 turns. The status fields are sampled in the last clock of the crossing that
-completes the period, and the first status block comes ``status_period``
-crossings after reset or after a write of the period. At most one status block
+completes the period. The period is counted in crossings from the previous
+status block, or from the last crossing with a period of zero, which covers
+reset. A write of the period keeps this count, so the next block is sampled
+``status_period`` crossings after the previous one, or at the end of the
+crossing after the write's decision if that comes later. At most one status block
 waits, and a newer one replaces it. Up to ``READBACK_DEPTH`` (16) readbacks wait for their slot. A read that
 finds the queue full is dropped and counted in ``CMD_PROTOCOL``.
 
@@ -1286,7 +1378,10 @@ All four lanes run in step and always transmit.
   can carry a block that arrived after an earlier lane went idle.
 - Every ``marker_period`` slots every lane sends a marker block in the same
   slot, with its lane number, the lane mode and a marker count that increments
-  by one per marker. Values below 16 act as 16.
+  by one per marker. Values below 16 act as 16. A write of the period keeps
+  the count of slots since the previous marker, so the next marker comes
+  ``marker_period`` slots after the previous one, but no earlier than the
+  second slot that opens after the write takes effect.
 - A write of ``lane_mode`` takes effect at the next marker, which already
   carries the new mode. The receiver uses the mode of the latest marker.
 - The first block slot after reset carries a marker with count zero on every
@@ -1524,6 +1619,11 @@ and saturate, except the 32-bit lost-hit counter, which wraps.
      - [11:0] latest conversion of each channel
 
 A register write takes effect within four crossings of its decision crossing.
+A read returns the counters of the clock after its register request. A
+counter includes the decision pulse of a frame two clocks after it
+(``CMD_INVALID``, ``CMD_PROTOCOL``, ``TRIG_LOST``), and three clocks after
+them the issue slot of an event (``EMPTY_EVENTS``), its trailer
+(``TRUNCATED``) and its end (``WATCHDOG_EVENTS``).
 A write and a scrub that meet on one register in one cycle leave the written
 value in all three copies. A read and a write of the same register in one
 crossing cannot occur, because frames are decided one at a time.
@@ -1592,7 +1692,12 @@ Calibration, hit-OR and ADC
 - A ``cal_delay`` of zero acts as one. The delay and fine-delay code are taken
   when the command arrives. A command that arrives while an injection is
   pending restarts the sequence with its own values, and the pending injection
-  is not made. An injection under way completes. ``cal_fine_delay_o`` follows
+  is not made. An injection under way completes. A command reaches the
+  sequencer in the crossing after its decision, so one decided in the
+  crossing before an injection finds it under way, and both injections are
+  made. With a delay of one, commands decided in consecutive crossings give
+  injections in consecutive crossings, and ``cal_inject_o`` stays high
+  through both. ``cal_fine_delay_o`` follows
   the latest command but never changes inside an injection crossing.
 - While ``adc_interval`` is non-zero, a conversion falls due at the end of
   every ``adc_interval``-th crossing, counted from reset or from a zero

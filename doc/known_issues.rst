@@ -91,8 +91,6 @@ Features not yet built
     also put in 68,881 repeaters on the 92-bit merge links, above the cap
     of about 40,000 cells a run, because slew limits their spacing to about
     90 um.
-  - The periphery's macros merge_slice and loss_sum were started late in
-    the landing and did not finish.
 - The longest wire measured by ``make wire-delay`` (723 ps per mm at WC on
   M2) gives 400 um between the ports of two hardened units under the SDC's
   port budgets, and 2,800 um between two flops of one level. The strip

@@ -805,19 +805,29 @@ not seen at its ports.
 
    * - Unit
      - Cells
+     - Worst setup slack at WC
      - Result
    * - core
      - 84,424
+     - 739 ps
      - none
    * - matrix, 8 x 8 cores black-boxed
      - 62,993
+     - 1,640 ps
      - none
    * - periphery
      - 437,770
+     - 1,379 ps
      - none
    * - core with the former combinational column ready
      - 83,967
+     - not kept
      - ``up_valid_i`` and ``up_word_i.token`` to ``up_ready_o``, check fails
+
+The core and the matrix of this table are from the RTL with the column ready
+taken from the core's own flops, the periphery from the RTL before the
+periphery strip. Their slacks supersede the core and periphery rows of the
+timing table above, which are from the earlier runs named there.
 
 Gate level
 ~~~~~~~~~~

@@ -168,16 +168,12 @@ branches (769 of 795), and all 52 cover points (goal 90 %, 90 % and all), in
 the run above, without the data of `token_upset`. The 192 x 224 matrix is reached by a short run of four
 triggers in `make test`.
 
-`make synth` met setup at 320 MHz at both corners for every unit it covers.
-It was run for the core (worst slack +739 ps at the slow corner, 84,424
-cells) and the matrix at 8 x 8 cores with the cores as black boxes
-(+1,640 ps) on the present RTL, and for the periphery (+1,379 ps) on the RTL
-before the periphery strip, and it found no path from an input port to an
-output port in any of the three, the check that fails those levels. The
-periphery has not been synthesized with its stations and slices. The pixel region (+34 ps) and the column are from the RTL before
-the column ready change, which did not touch them, and the other units from
-the RTL with the lost-hit flag. A core is 6.7 % of its 400 x 400 um
-footprint in cells.
+`make synth` met setup at 320 MHz at both corners for every unit it covers,
+and found no path from an input port to an output port in the core, the
+matrix at 8 x 8 cores or the periphery, the check that fails those levels.
+The periphery has not been synthesized with its stations and slices. The
+figures of each run and the RTL it was made on are in the performance note
+(section Synthesis and timing).
 
 `make pnr` has signed off only the pixel region, the end-of-column FIFO, the
 merge slice and the loss sum on the present set-up (table and figures in the performance note, section
