@@ -517,7 +517,9 @@ part of a finding that no test or run covers.
        through detailed placement with no strip-to-column net past 2,000 um
        without a repeater (longest chain 1,737 um, 15 repeaters). The trial's
        check is a scratch script outside the project, and neither level has
-       routed on the real core (known issues).
+       routed on the real core (known issues). ``make elab`` checks in CI that
+       the flattening synthesis of the flow leaves every station of the
+       strip, the edge spine and the column spine on flops of its own.
    * - LW-3
      - At full size the broadcast crosses about 30 mm in seven hops, 5.6 mm at
        the longest, and the estimate that such a repeated wire fits a clock

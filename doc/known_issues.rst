@@ -176,11 +176,16 @@ Features not yet built
 Design weaknesses
 -----------------
 
-- In a matrix trial with a stand-in core, 17 broadcast bits of the strip
-  under the columns ran from a station of one side to column 7 of the other,
-  1,737 um with repeaters, probably because synthesis merged equal station
-  registers of the two sides. They stay within 2,000 um, but would break a
-  shorter longest wire. Nothing keeps the stations of each side apart yet.
+- Synthesis keeps every station, column pad and delay line of the broadcast
+  as a cell of its own, so a bit that the level around it never reads falls
+  away only where the cell itself shows it unused. The column mask bits of
+  the missing columns of an 8 x 8 matrix, for example, stay as flops in its
+  edge stations. Their number was not measured apart from the flops that
+  keeping the stations apart adds.
+- In a flat synthesis of the core (``make synth``), the sample-stage enables
+  of the 16 pixel regions merge into one flop. ``make pnr`` hardens each
+  region as a macro, so the layout keeps them apart, and the core's RTL was
+  left alone because its layout was running.
 - The lost-hit ring and its read register are not triplicated, and neither
   is the loss bit in a region, core, column or edge register, so an upset
   there can clear or set the flag of one event (specification, section

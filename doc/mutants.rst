@@ -597,7 +597,7 @@ targeted rows together and gave 45 killed and one survivor, again T06.
    * - M37
      - strip
      - data
-     - ``omr_strip_station.sv:77``
+     - ``omr_strip_station.sv:80``
      - and_or
      - ``seu_q  <= (|column_seu_i) || outer_seu_i || flush_corrected;``
 

@@ -3,7 +3,9 @@
 # with the level below as a black box, at full size and at 64 x 64. Each read
 # fails on a latch, a combinational loop, an undriven or a multiply driven net.
 # A last read keeps the periphery's hierarchy, optimises it flat and checks that
-# every triplicated register still has its three copies.
+# every triplicated register still has its three copies, and the units with
+# register stations are synthesised flat to check that no two stations share a
+# flop.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/elab
@@ -72,4 +74,51 @@ else
   echo "elab triplication: FAILED (yosys)"
   status=1
 fi
+
+# STATIONS KEEP THEIR OWN FLOPS
+# A unit is read and synthesised flat as the layout flow does it. Each flop bit
+# under a station instance, counted by its names before optimisation, must then
+# come out as a flop of its own or as a constant or unused bit. Two stations
+# whose registers synthesis merged show one flop behind both their names.
+stations() {
+  local name=$1 top=$2 params=$3 kind=$4 boxes=${5:-}
+  local box_args=""
+  for box in $boxes; do
+    box_args="$box_args --blackboxed-module $box"
+  done
+  cat >"$build/stations_$name.ys" <<YS
+$read_slang -D OMR_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions $params $box_args --top $top $files
+hierarchy -check -top $top
+setattr -unset init
+opt_clean -purge
+proc
+write_json $build/stations_${name}_rtl.json
+synth -flatten -top $top -run :fine
+synth -top $top -run fine:
+write_json $build/stations_${name}_synth.json
+YS
+  if timeout 600 yosys -q -l "$build/stations_$name.log" "$build/stations_$name.ys" >/dev/null 2>&1; then
+    if python3 "$root/scripts/elab_stations.py" "$name" "$build/stations_${name}_rtl.json" \
+      "$build/stations_${name}_synth.json" "$top" "$kind" >"$build/stations_$name.txt" 2>&1; then
+      cat "$build/stations_$name.txt"
+    else
+      tail -n 6 "$build/stations_$name.txt"
+      grep -q "^elab stations $name: FAILED" "$build/stations_$name.txt" ||
+        echo "elab stations $name: FAILED (count)"
+      status=1
+    fi
+  else
+    echo "elab stations $name: FAILED (yosys)"
+    status=1
+  fi
+}
+
+# The strip and the edge spine at full size, the matrix with its columns as
+# make synth takes it, the column as make pnr lays it out, and the full-height
+# column.
+stations strip_56 omr_strip "-G CORE_COLS=56" omr_strip_station
+stations broadcast_56 omr_broadcast "-G CORE_COLS=56 -G SPAN=14 -G LATENCY=2" omr_bcast_reg
+stations matrix_8x8 omr_matrix "$small" omr_bcast_reg,omr_reset_sync omr_core
+stations column_8 omr_column "-G CORE_ROWS=8 -G SPAN=2" omr_bcast_reg omr_core
+stations column_48 omr_column "-G CORE_ROWS=48 -G SPAN=14" omr_bcast_reg omr_core
 exit $status

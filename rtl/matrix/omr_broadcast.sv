@@ -26,6 +26,15 @@ module omr_broadcast
   `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
   `OMR_ASSERT_INIT(a_latency_fits, LATENCY >= COL_HOPS && LATENCY < STROBE_LATENCY)
 
+  // The column mask and the column number stop at the foot.
+  function automatic bcast_t foot_fields();
+    bcast_t fields;
+    fields = '1;
+    fields.pixcfg.column_mask = '0;
+    fields.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] = '0;
+    return fields;
+  endfunction
+
   // EDGE STATIONS
   // Side 0 runs left from the centre and side 1 right. Station h serves the
   // columns h*SPAN to h*SPAN+SPAN-1 away from the centre on its side.
@@ -46,6 +55,10 @@ module omr_broadcast
           assign edge_d = edge_q[side][hop-1];
         end
 
+        // The station is kept as its own cell, because the stations at one
+        // hop of both sides hold the same setup fields and synthesis would
+        // merge them.
+        (* keep_hierarchy *)
         omr_bcast_reg u_station (
             .clk_i      (clk_i),
             .rst_ni     (rst_ni),
@@ -69,8 +82,7 @@ module omr_broadcast
     localparam int unsigned GROUP = DISTANCE / SPAN;
     localparam int unsigned PAD = LATENCY - GROUP - 1;
 
-    // Requests for other columns are dropped here, and the column mask and
-    // column number are cleared so that the registers above them fall away.
+    // Requests for other columns are dropped here.
     bcast_t view;
 
     always_comb begin
@@ -82,15 +94,18 @@ module omr_broadcast
           view.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] != COL_W'(column)) begin
         view.pixcfg.op = PIXCFG_NONE;
       end
-      view.pixcfg.column_mask = '0;
-      view.pixcfg.read_column[PIX_COL_W-1:COLUMN_LSB] = '0;
     end
 
     logic pad_seu;
     logic station_seu;
 
+    // The pad is kept as its own cell, because the pads of one group hold the
+    // same setup fields and synthesis would merge them. It clears the column
+    // mask and column number itself, so that its registers for them fall away.
+    (* keep_hierarchy *)
     omr_bcast_delay #(
-        .STAGES(PAD)
+        .STAGES (PAD),
+        .CARRIED(foot_fields())
     ) u_pad (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

@@ -32,8 +32,11 @@ module omr_column
   `OMR_ASSERT_INIT(a_span_min, SPAN >= 1)
 
   // RESET DISTRIBUTION STAGE
+  // The stage is kept as its own cell, because the stages of all columns take
+  // the same reset and a flat synthesis of the matrix would merge them.
   logic rst_n;
 
+  (* keep_hierarchy *)
   omr_reset_sync #(
       .STAGES(1)
   ) u_reset_stage (
@@ -69,7 +72,10 @@ module omr_column
         .corrected_o(station_seu)
     );
 
-    // Segments nearer the periphery wait for the topmost one.
+    // Segments nearer the periphery wait for the topmost one. Each line is
+    // kept as its own cell, because its first stage takes the same station
+    // output as the station above and synthesis would merge the two.
+    (* keep_hierarchy *)
     omr_bcast_delay #(
         .STAGES(DELAY)
     ) u_delay (

@@ -28,6 +28,9 @@ module omr_strip_station
   logic rst_n;
 
   if (RESET_STAGE) begin : g_reset_stage
+    // The stage is kept as its own cell, because the stations at one hop of
+    // both sides have equal inputs and synthesis would merge their stages.
+    (* keep_hierarchy *)
     omr_reset_sync #(
         .STAGES(1)
     ) u_reset_stage (

@@ -4,7 +4,8 @@
 module omr_bcast_delay
   import omr_pkg::*;
 #(
-    parameter int unsigned STAGES = 1  // zero passes the broadcast straight through
+    parameter int unsigned STAGES  = 1,  // zero passes the broadcast straight through
+    parameter bcast_t      CARRIED = '1  // bits that pass, the others leave as zero
 ) (
     input  logic   clk_i,
     input  logic   rst_ni,
@@ -17,7 +18,7 @@ module omr_bcast_delay
   bcast_t [STAGES:0] chain;  // chain[0] is the input, chain[STAGES] the output
   logic   [STAGES:0] stage_corrected;
 
-  assign chain[0] = d_i;
+  assign chain[0] = d_i & CARRIED;
   assign stage_corrected[0] = 1'b0;
 
   for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
@@ -35,7 +36,8 @@ module omr_bcast_delay
 
   // ASSERTIONS
   if (STAGES > 0) begin : g_check
-    `OMR_ASSERT(a_latency, rst_ni [* STAGES] |=> q_o == $past(d_i, STAGES), clk_i, rst_ni)
+    `OMR_ASSERT(a_latency, rst_ni [* STAGES] |=> q_o == ($past(d_i, STAGES) & CARRIED), clk_i,
+                rst_ni)
   end
 
   `OMR_ASSERT_KNOWN(a_corrected_known, corrected_o, clk_i, rst_ni)

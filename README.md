@@ -59,7 +59,7 @@ the OpenROAD flow scripts (`$FLOW_HOME`, platform asap7) and Icarus Verilog.
 
 ```
 make lint      # slang at full size and 64 x 64, Verilator -Wall by level
-make elab      # Yosys elaboration checks, hierarchy level by level
+make elab      # Yosys elaboration by level, kept triplicated copies and stations
 make test      # unit and top-level tests, with coverage collected
 make test-top  # the long top-level tests at 192 x 224 (not in CI)
 make coverage  # line, branch and cover-point coverage of the last make test
