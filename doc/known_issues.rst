@@ -303,6 +303,29 @@ Checks with reduced scope
   model makes each hit such a write may move optional in both events of its
   pair rather than predicting the move, so outside the directed case of
   ``top_dr2`` a chip that ignored the write on waiting pairs would pass.
+- A reading of the reference model and the checks against the corrected
+  specification (no run) found these gaps:
+
+  - The top-level model counts ``TRUNCATED`` and ``WATCHDOG_EVENTS`` from
+    the issue slot of the event, where the chip counts them three clocks
+    after the trailer or the end. Every test reads the counters with no
+    event in flight, so none shows it.
+  - For a read of a pixel outside the matrix the top-level model expects
+    ``PIX_READ_DATA`` 0x8000, where the specification says it stays cleared.
+    No test reads outside the matrix.
+  - The ``pixel_region`` and core benches take the ToT limit of a pulse at
+    its leading edge, where the specification writes code 15 at the first
+    strobe at which a still running count is at or above the present limit.
+    Both benches change the limit only while no pulse runs, and the
+    top-level model leaves the ToT of every hit near a ``FRONTEND`` write
+    unchecked.
+  - No check times the first status block or the first marker after a
+    write of ``STATUS_PERIOD`` or ``MARKER_PERIOD`` between two non-zero
+    values. The receiver model places markers by the slot number modulo
+    the period, which holds only for a period that never changes.
+  - The top-level check of the release of a read entry accepts clocks
+    ``t + i`` to ``t + 3 + i``, so a release one clock late would pass. The
+    ``column`` bench checks it to the clock.
 - The reference model narrows the closes it cannot see with the tag and FIFO
   decisions of later events. A decision that the bounds left open is taken as
   the chip made it, and a wrong one shows only if the bounds of a later event
