@@ -876,7 +876,7 @@ writes for it.
      - 56 end-of-column FIFOs under their columns, 55 merge nodes and 9
        slices between the columns they join, the central units in a row
        around the merge root
-     - 22,400 x 300 um, rows only in a central block and in bands of four
+     - 22,400 x 340 um, rows only in a central block and in bands of four
        rows every 41 um
 
 Notes on the set-up:

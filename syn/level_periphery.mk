@@ -1,5 +1,5 @@
-export DIE_AREA = 0 0 22400 300
-export CORE_AREA = 5 5 22395 295
+export DIE_AREA = 0 0 22400 340
+export CORE_AREA = 5 5 22395 335
 
 # ROWS
 # Rows only in the boxes of syn/level_periphery.tcl.
