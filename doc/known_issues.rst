@@ -158,11 +158,10 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
-- ``.ci/run`` was last timed on six cores of an eight-core machine beside a
-  layout's detailed route (4,840 s), not on an idle eight-core machine or on
-  two cores. That run failed on ``token_upset``, whose bench still gave the
-  merge tree a single reset bit. The fixed bench passed alone, but the
-  whole run was not repeated.
+- ``.ci/run`` was last timed with four test jobs beside two layout runs
+  (1,729 s), not on an idle machine with its own job counts or on two
+  cores. Its line coverage of 90 % (830 of 915 lines) meets the goal by
+  six lines.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).
   The drain proof uses a model of the token holders, not the core readout, and

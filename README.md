@@ -78,15 +78,14 @@ lane beside it. Every target runs even after another has failed, and the run
 fails if any of them did. The job counts follow `nproc` (on two cores two
 tests, two mutants and two proofs at once, each build with two compile
 jobs), and `.ci/run` installs ccache, so that only the first build compiles
-the Verilator runtime. The last full run, on a clean clone with an empty
-HOME held to six cores of an eight-core machine while a layout's detailed
-route ran on the same machine, took 4,840 s (81 minutes): `make test`
-(93 tests, four at a time) 4,804 s in one lane, and `make lint` 1,037 s,
-`make elab` 133 s, `make formal` 839 s and `make mutants` 1,500 s in the
-other. It failed on one test, `token_upset`, whose bench was then fixed and
-passed alone, with and without coverage. The other three failures are the
-tests of the known-issues list. CI has not been timed on an idle machine or
-on two cores since the periphery strip landed.
+the Verilator runtime. The last full run, on a clean clone with an
+empty HOME on an eight-core machine, with four test jobs and two each of
+mutants and proofs while two layout runs went on beside it, took 1,729 s
+(29 minutes): `make test` (93 tests) 1,722 s in one lane, and `make lint`
+242 s, `make elab` 120 s, `make formal` 266 s and `make mutants` 1,013 s in
+the other. Its only failures were the three tests of the known-issues list.
+CI has not been timed on an idle machine with its own job counts or on two
+cores since the periphery strip landed.
 `make perf` installs SciPy from PyPI for the loss model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
@@ -163,9 +162,9 @@ runs use a model of the matrix at the column interface, with its column delay
 calibrated against RTL columns. The RTL chip is run in segments with their own
 seeds, which are merged into one figure.
 
-`make coverage` measured 91 % of RTL lines (832 of 911) and 96 % of RTL
+`make coverage` measured 90 % of RTL lines (830 of 915) and 96 % of RTL
 branches (769 of 795), and all 52 cover points (goal 90 %, 90 % and all), in
-the run above, without the data of `token_upset`. The 192 x 224 matrix is reached by a short run of four
+the run above. The 192 x 224 matrix is reached by a short run of four
 triggers in `make test`.
 
 `make synth` met setup at 320 MHz at both corners for every unit it covers,
