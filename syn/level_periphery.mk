@@ -2,8 +2,11 @@ export DIE_AREA = 0 0 22400 340
 export CORE_AREA = 5 5 22395 335
 
 # ROWS
-# Rows only in the boxes of syn/level_periphery.tcl.
+# Rows only in the boxes of syn/level_periphery.tcl. Every detailed placement
+# first moves stray cells into the nearest box (syn/level_legalize.tcl),
+# because two cells of the strip were left out of reach of the legalizer.
 export POST_FLOORPLAN_TCL = $(OMR_ROOT)/syn/level_rows.tcl
+export PRE_DETAIL_PLACE_TCL = $(OMR_ROOT)/syn/level_legalize.tcl
 
 # STRIP CLOCK
 # The tree runs from the clock pin over the merge root to both ends of the
@@ -14,6 +17,9 @@ export POST_FLOORPLAN_TCL = $(OMR_ROOT)/syn/level_rows.tcl
 # synthesis, so the check finds the SDC under a name of its own.
 export MIN_CLK_ROUTING_LAYER = M6
 export CTS_BUF_DISTANCE = 100
-export PRE_CTS_TCL = $(OMR_ROOT)/syn/level_clock_tree.tcl
+export OMR_CTS_HOOK := $(OMR_ROOT)/syn/level_clock_tree.tcl
+export OMR_ROUTE_HOOK := $(PRE_GLOBAL_ROUTE_TCL)
+export PRE_CTS_TCL = $(OMR_ROOT)/syn/level_legalize.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(OMR_ROOT)/syn/level_legalize.tcl
 export POST_CTS_TCL = $(OMR_ROOT)/syn/level_clock_check.tcl
 export OMR_CLOCK_SDC = $(SDC_FILE)
