@@ -539,6 +539,8 @@ part of a finding that no test or run covers.
        them, the column hardened as its own level, and about 40,000 cells a
        run at most. Each run's time and peak memory are reported.
      - ``make pnr`` from an empty cache on eight cores, with each finished
-       run's time and peak memory in the performance note. The chain had not
-       finished when this landing closed, and the periphery's repeaters exceed the
-       cell cap (known issues).
+       run's time and peak memory in the performance note. The pixel region
+       (17 minutes, 3.2 GB) and the core (98 minutes, 9.0 GB) signed off.
+       The column's global route on the real core passed 12 GB and had not
+       finished when this landing closed, and a trial of the periphery's
+       repeaters exceeded the cell cap (known issues).

@@ -61,24 +61,21 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has signed off none of the parent levels (core, column,
+- ``make pnr`` has signed off none of the levels above the core (column,
   matrix, periphery) on the present RTL and set-up, so its release rule is
   not met and there is no release. The figures are in the performance note
   (section Layout).
 
-  - The core runs on the new set-up (repeaters every 250 um, hold repaired
-    with 60 ps to spare). Its run had not finished when this landing
-    closed, so the hold fix at its input ports is not yet shown by a route.
-  - The column and the matrix have their set-up (rows only where cells go,
-    the column hardened on its own die) but no run on the real core. A
-    trial with a stand-in core took the column through clock-tree synthesis
-    under 0.8 GB, and its global route passed 7.3 GB in pin access and was
-    stopped, because the routing grid covers the whole 400 x 3,214 um die.
-    The matrix trial on that stand-in column reached detailed placement at
-    3.3 GB with no net over the longest wire, but global routing of a die
-    that contains the columns scales the same way and would pass 12 GB. We
-    plan to harden only the matrix's strip and join the columns to it at
-    the top, which has not been built.
+  - The column ran on the real core for the first time. Its pin access now
+    takes 0.6 GB, but its global route needs extra iterations against
+    overflow at about four minutes each and over 12 GB. The first attempt
+    was killed by the kernel for memory while a CI run went on beside it,
+    and the second was in its fourth extra iteration when this landing
+    closed. The matrix has run only as a trial on a stand-in column, which
+    reached detailed placement at 3.3 GB, and global routing of a die that
+    contains the columns would scale the same way. We plan to harden only
+    the matrix's strip and join the columns to it at the top, which has not
+    been built.
   - The periphery's clock tree misses the SDC's budgets. A trial with
     stand-in macros at 56 columns gave 3.1 ns of skew and 11.0 ns of
     insertion delay at WC against 200 ps and 6.25 ns, and 0.5 ns of skew at
@@ -91,6 +88,12 @@ Features not yet built
     also put in 68,881 repeaters on the 92-bit merge links, above the cap
     of about 40,000 cells a run, because slew limits their spacing to about
     90 um.
+    The run on the present RTL and macros stopped twice in its floorplan,
+    whose 300 um strip was 15 um too low for the real macros, and twice in
+    detailed placement, with two cells out of reach of every row. With a
+    340 um strip and the column's legalizing hook it was started again and
+    was in global placement when this landing closed, so no clock tree of
+    the real periphery has been measured.
 - The longest wire measured by ``make wire-delay`` (723 ps per mm at WC on
   M2) gives 400 um between the ports of two hardened units under the SDC's
   port budgets, and 2,800 um between two flops of one level. The strip

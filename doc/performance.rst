@@ -1017,29 +1017,29 @@ Results
 
 The table below is the output of ``python3 scripts/pnr_report.py --rst``
 (``make pnr``) when this landing closed. ``make pnr`` started from an empty
-cache on an eight-core machine with ``PNR_CORES=6`` and ``PNR_JOBS=2``, while
-up to seven builds and simulations ran beside it at a load of about 20, so
-its times are longer than on an idle machine. Four units meet the sign-off
-rule: the pixel region (78 minutes, 4.0 GB), the end-of-column FIFO
-(95 minutes, 2.5 GB), the merge slice (17 minutes, 1.3 GB) and the loss sum
-(6 minutes, 1.1 GB). The pixel region meets the discriminator bound of
-200 ps with +122 ps at WC.
+cache on an eight-core machine with ``PNR_CORES=4`` and ``PNR_JOBS=2``,
+while builds, simulations and a CI run went on beside it. The pixel region,
+the core and the nine macros of the periphery meet the sign-off rule at both
+corners.
 
-No parent level finished, so the chain did not end within the four and a
-half hours it is planned for, and the whole of ``make pnr`` has no time yet.
-
-- The core's stages from synthesis to global routing took 37 minutes at a
-  peak of 2.0 GB. Its detailed route finished its first iteration after
-  120 minutes with six threads, at a peak of 9.4 GB, with 4,448 violations
-  left, and was in its second iteration when this landing closed.
-- The trigger manager and the register file were stopped in their detailed
-  routes, at 7.3 and 3.5 GB, to give the core and the tests the memory.
-  The merge node, event builder, formatter and lanes had not started. The
-  runs of these macros on the RTL before the strip all met the rule, and
-  their RTL has not changed since, only the layout set-up.
-- The column and the matrix ran only as trials with a stand-in core, the
-  periphery only with stand-in macros (see the notes above and the known
-  issues).
+- The core took 98 minutes at a peak of 9.0 GB, with 5,287 hold buffers,
+  and meets the sampling bound of 600 ps with +317 ps at WC. Its worst hold
+  slack is +4 ps at BC after the repair with 60 ps to spare.
+- The pixel region took 17 minutes at 3.2 GB and meets its sampling bound
+  of 200 ps with +122 ps at WC.
+- The trigger manager, the largest macro, took 70 minutes at 9.5 GB in its
+  detailed route. The other macros took 1 to 23 minutes.
+- The column's first run on the real core was killed by the kernel for
+  memory at 12.0 GB in its global route, while a CI run and the periphery's
+  placement went on beside it. The second run had reached the fourth of the
+  global router's extra iterations against overflow, at 12.6 GB and about
+  four minutes an iteration, when this landing closed. The matrix waits for
+  the column.
+- The periphery's run on the present RTL stopped twice in its floorplan,
+  because the stack of its real macros needs 315 um of the 300 um strip, and
+  on a 340 um strip twice in detailed placement, with two cells of the strip
+  out of reach of every row. With the legalizing hook of the column it was
+  started again and was in global placement when this landing closed.
 
 .. list-table:: Layout results of ``make pnr``
    :header-rows: 1
@@ -1083,32 +1083,32 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
      - 1531 (0)
      - 13 (0)
      - 122 (0)
-     - 78
-     - 4.0
+     - 17
+     - 3.2
      - PASS
    * - core
-     - MISSING: run c141fd0da17f5d42 has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - c141fd0da17f5d42
+     - 34,624
+     - 5287
+     - 16
+     - 34,311
+     - 23.5
+     - 19,894 of 19,894
+     - 0
+     - 317 (0)
+     - 89 (0)
+     - 414 (0)
+     - 4 (0)
+     - 1879 (0)
+     - 139 (0)
+     - 2279 (0)
+     - 52 (0)
+     - 317 (0)
+     - 98
+     - 9.0
+     - PASS
    * - column
-     - MISSING: run 70295e50e697a881 has not finished
+     - MISSING: run 6c81ee6399d98427 has not finished
      -
      -
      -
@@ -1129,7 +1129,7 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
      -
      -
    * - matrix
-     - MISSING: run 70bffcb3d729289a has not finished
+     - MISSING: run 30ba84431dc918c1 has not finished
      -
      -
      -
@@ -1167,30 +1167,30 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
      - 1566 (0)
      - 18 (0)
      - -
-     - 95
-     - 2.5
+     - 18
+     - 2.4
      - PASS
    * - merge_node
-     - MISSING: run 61d8083ae06641c4 has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 61d8083ae06641c4
+     - 2,165
+     - 222
+     - 0
+     - 252
+     - 49.5
+     - 2,154 of 2,154
+     - 0
+     - 173 (0)
+     - 54 (0)
+     - 367 (0)
+     - 16 (0)
+     - 1604 (0)
+     - 54 (0)
+     - 1694 (0)
+     - 18 (0)
+     - -
+     - 5
+     - 1.4
+     - PASS
    * - merge_slice
      - 92f3cac28192265b
      - 1,722
@@ -1209,114 +1209,114 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
      - 1701 (0)
      - 24 (0)
      - -
-     - 17
+     - 3
      - 1.3
      - PASS
    * - trigger_manager
-     - MISSING: run 4e27f796a3debf0b has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 4e27f796a3debf0b
+     - 31,616
+     - 67
+     - 0
+     - 4,356
+     - 41.7
+     - 29,537 of 29,537
+     - 0
+     - 359 (0)
+     - 71 (0)
+     - 1045 (0)
+     - 18 (0)
+     - 830 (0)
+     - 74 (0)
+     - 1350 (0)
+     - 20 (0)
+     - -
+     - 70
+     - 9.5
+     - PASS
    * - global_regs
-     - MISSING: run a868df1e2bf47d3f has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - a868df1e2bf47d3f
+     - 13,101
+     - 503
+     - 0
+     - 1,715
+     - 45.9
+     - 12,383 of 12,383
+     - 0
+     - 914 (0)
+     - 65 (0)
+     - 1378 (0)
+     - 16 (0)
+     - 1027 (0)
+     - 70 (0)
+     - 1441 (0)
+     - 24 (0)
+     - -
+     - 23
+     - 4.6
+     - PASS
    * - event_builder
-     - MISSING: run 36121a5b3d92156f has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 36121a5b3d92156f
+     - 4,242
+     - 192
+     - 0
+     - 550
+     - 46.3
+     - 4,058 of 4,058
+     - 0
+     - 684 (0)
+     - 61 (0)
+     - 1293 (0)
+     - 18 (0)
+     - 1297 (0)
+     - 66 (0)
+     - 1546 (0)
+     - 22 (0)
+     - -
+     - 9
+     - 2.8
+     - PASS
    * - formatter
-     - MISSING: run 43c320d6650c4944 has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 43c320d6650c4944
+     - 7,029
+     - 456
+     - 0
+     - 891
+     - 44.1
+     - 6,744 of 6,744
+     - 0
+     - 824 (0)
+     - 65 (0)
+     - 1351 (0)
+     - 18 (0)
+     - 1442 (0)
+     - 76 (0)
+     - 1599 (0)
+     - 24 (0)
+     - -
+     - 16
+     - 2.6
+     - PASS
    * - lanes
-     - MISSING: run afa75c4467add0ff has not finished
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - afa75c4467add0ff
+     - 9,377
+     - 187
+     - 0
+     - 1,229
+     - 43.7
+     - 8,724 of 8,724
+     - 0
+     - 1000 (0)
+     - 66 (0)
+     - 1410 (0)
+     - 16 (0)
+     - 1000 (0)
+     - 89 (0)
+     - 1410 (0)
+     - 31 (0)
+     - -
+     - 16
+     - 3.3
+     - PASS
    * - loss_sum
      - 971a57122bbd5c7b
      - 335
@@ -1335,11 +1335,11 @@ half hours it is planned for, and the whole of ``make pnr`` has no time yet.
      - 1712 (0)
      - 27 (0)
      - -
-     - 6
+     - 1
      - 1.1
      - PASS
    * - periphery
-     - MISSING: run f82db83fcc393549 has not finished
+     - MISSING: run 33b7e97e3e7588e0 has not finished
      -
      -
      -

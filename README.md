@@ -174,13 +174,14 @@ The periphery has not been synthesized with its stations and slices. The
 figures of each run and the RTL it was made on are in the performance note
 (section Synthesis and timing).
 
-`make pnr` has signed off only the pixel region, the end-of-column FIFO, the
-merge slice and the loss sum on the present set-up (table and figures in the performance note, section
-Layout). The core, the column, the matrix and the periphery did not sign
-off: the core's run on the new set-up was still in its detailed route when
-this landing closed, the column and the matrix have run only as trials on a
-stand-in core, and the periphery's clock tree misses the SDC's skew budget
-in a trial, so its run stops before routing as set up. `make wire-delay`
+`make pnr` has signed off the pixel region, the core and the nine
+macros of the periphery on the present set-up, each with no negative setup,
+hold, recovery or removal slack at either corner (table and figures in the
+performance note, section Layout). The column, the matrix and the periphery
+did not sign off: the column's global route on the real core had not
+finished when this landing closed, the matrix waits for it, and the
+periphery's run was still before its clock check, which stopped a trial
+with stand-in macros at a clock skew far over the SDC's budget. `make wire-delay`
 measured 723 ps per mm for a repeated wire at the slow corner, and at that
 figure the full-size broadcast hops of 5.6 mm miss one clock (specification,
 section Periphery strip). `make gate` has not run on a routed periphery.
