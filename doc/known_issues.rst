@@ -70,7 +70,7 @@ Features not yet built
     takes 0.6 GB, but its global route needs extra iterations against
     overflow at about four minutes each and over 12 GB. The first attempt
     was killed by the kernel for memory while a CI run went on beside it,
-    and the second was in its fourth extra iteration when this landing
+    and the second was in its sixth extra iteration of 30 when this landing
     closed. The matrix has run only as a trial on a stand-in column, which
     reached detailed placement at 3.3 GB, and global routing of a die that
     contains the columns would scale the same way. We plan to harden only
@@ -91,9 +91,11 @@ Features not yet built
     The run on the present RTL and macros stopped twice in its floorplan,
     whose 300 um strip was 15 um too low for the real macros, and twice in
     detailed placement, with two cells out of reach of every row. With a
-    340 um strip and the column's legalizing hook it was started again and
-    was in global placement when this landing closed, so no clock tree of
-    the real periphery has been measured.
+    340 um strip and the column's legalizing hook it passed detailed
+    placement and stopped at its clock check as set up: 9.6 ns of insertion
+    delay and 4.0 ns of skew at WC, and 6.3 ns and 2.8 ns at BC, against
+    6.25 ns and 200 ps. Its design repair put in 159,809 buffers on 24,145
+    nets at a peak of 3.9 GB.
 - The longest wire measured by ``make wire-delay`` (723 ps per mm at WC on
   M2) gives 400 um between the ports of two hardened units under the SDC's
   port budgets, and 2,800 um between two flops of one level. The strip

@@ -1031,15 +1031,18 @@ corners.
   detailed route. The other macros took 1 to 23 minutes.
 - The column's first run on the real core was killed by the kernel for
   memory at 12.0 GB in its global route, while a CI run and the periphery's
-  placement went on beside it. The second run had reached the fourth of the
-  global router's extra iterations against overflow, at 12.6 GB and about
+  placement went on beside it. The second run had reached the sixth of the global
+  router's 30 extra iterations against overflow, at 12.6 GB and about
   four minutes an iteration, when this landing closed. The matrix waits for
   the column.
 - The periphery's run on the present RTL stopped twice in its floorplan,
   because the stack of its real macros needs 315 um of the 300 um strip, and
   on a 340 um strip twice in detailed placement, with two cells of the strip
-  out of reach of every row. With the legalizing hook of the column it was
-  started again and was in global placement when this landing closed.
+  out of reach of every row. With the legalizing hook of the column it
+  passed detailed placement (31 minutes, 3.9 GB, 159,809 buffers of design
+  repair on 24,145 nets) and stopped at its clock check: 9,626 ps of
+  insertion delay and 4,037 ps of skew at WC and 6,286 ps and 2,805 ps at
+  BC, against the SDC's 6,250 ps and 200 ps.
 
 .. list-table:: Layout results of ``make pnr``
    :header-rows: 1

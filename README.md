@@ -180,8 +180,8 @@ hold, recovery or removal slack at either corner (table and figures in the
 performance note, section Layout). The column, the matrix and the periphery
 did not sign off: the column's global route on the real core had not
 finished when this landing closed, the matrix waits for it, and the
-periphery's run was still before its clock check, which stopped a trial
-with stand-in macros at a clock skew far over the SDC's budget. `make wire-delay`
+periphery's clock tree missed the SDC's budgets (4.0 ns of skew at the slow
+corner against 200 ps), so its run stopped before routing as set up. `make wire-delay`
 measured 723 ps per mm for a repeated wire at the slow corner, and at that
 figure the full-size broadcast hops of 5.6 mm miss one clock (specification,
 section Periphery strip). `make gate` has not run on a routed periphery.
