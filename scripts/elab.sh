@@ -14,14 +14,18 @@ files=$("$root/scripts/flatten_list.sh" "$root/rtl/omr_top.f" | grep -v '^+incdi
 read_slang="read_slang -D SYNTHESIS -I $root/rtl/include"
 status=0
 
+# black_boxes MODULE...: the read_slang options that black-box the modules
+black_boxes() {
+  local box
+  for box in "$@"; do
+    printf ' --blackboxed-module %s' "$box"
+  done
+}
+
 elab() {
   local name=$1 top=$2 params=$3 boxes=$4
-  local box_args=""
-  for box in $boxes; do
-    box_args="$box_args --blackboxed-module $box"
-  done
   cat >"$build/$name.ys" <<YS
-$read_slang $params $box_args --top $top $files
+$read_slang $params $(black_boxes $boxes) --top $top $files
 hierarchy -check -top $top
 proc
 opt_clean
@@ -82,12 +86,8 @@ fi
 # whose registers synthesis merged show one flop behind both their names.
 stations() {
   local name=$1 top=$2 params=$3 kind=$4 boxes=${5:-}
-  local box_args=""
-  for box in $boxes; do
-    box_args="$box_args --blackboxed-module $box"
-  done
   cat >"$build/stations_$name.ys" <<YS
-$read_slang -D OMR_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions $params $box_args --top $top $files
+$read_slang -D OMR_ASAP7_MACROS --keep-hierarchy --compat=vcs --ignore-assertions $params $(black_boxes $boxes) --top $top $files
 hierarchy -check -top $top
 setattr -unset init
 opt_clean -purge
