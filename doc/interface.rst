@@ -560,16 +560,17 @@ A pixel can fire again in the crossing after its pulse ends. The region ANDs
 the sample with the pixel enable at the strobe, so disabling a pixel ends its
 pulse and enabling it while its sample is one gives a leading edge.
 
-The ToT is counted in crossings from the leading edge. A pulse of ``T`` samples
-gets code ``T`` when ``T`` is below the truncation limit ``tot_limit``, and the
-overflow code 15 otherwise. The code is written at the strobe at which the
-pulse ends, or with code 15 at the first strobe at which the pulse is still
-high and its count, that sample included, is at or above the limit,
-whichever is first. A limit written below a running count therefore writes
-code 15 at the next strobe if the pulse is still high there. A limit of 0
-acts as 15. A pixel
-whose count reached the limit takes no new leading edge until its
-discriminator has been low for one sample.
+The ToT is counted in crossings from the leading edge. A pulse of ``T``
+samples gets code ``T``, or the overflow code 15 when a strobe truncates it
+first. The code is written at the strobe at which the pulse ends, or with code
+15 at the first strobe at which the pulse is still high and its count, that
+sample included, is at or above the truncation limit ``tot_limit``, whichever
+is first. Under a limit that holds through the pulse, the code is ``T`` when
+``T`` is below the limit and 15 otherwise. A limit written below a running
+count writes code 15 at the next strobe if the pulse is still high there, and
+code ``T`` if the pulse ends there. A limit of 0 acts as 15. A pixel whose
+count reached the limit takes no new leading edge until its discriminator has
+been low for one sample.
 
 A pulse is seen once for every sampling instant that its high time contains,
 and the ToT counts those samples. A pulse that rises and falls between two
@@ -1695,10 +1696,10 @@ Calibration, hit-OR and ADC
   is not made. An injection under way completes. A command reaches the
   sequencer in the crossing after its decision, so one decided in the
   crossing before an injection finds it under way, and both injections are
-  made. With a delay of one, commands decided in consecutive crossings give
-  injections in consecutive crossings, and ``cal_inject_o`` stays high
-  through both. ``cal_fine_delay_o`` follows
-  the latest command but never changes inside an injection crossing.
+  made. With a delay of one, a command decided in the crossing before an
+  injection gives injections in two consecutive crossings, and
+  ``cal_inject_o`` stays high through both. ``cal_fine_delay_o`` follows the
+  latest command but never changes inside an injection crossing.
 - While ``adc_interval`` is non-zero, a conversion falls due at the end of
   every ``adc_interval``-th crossing, counted from reset or from a zero
   interval. Lowering the interval below the count reached makes one due at the
