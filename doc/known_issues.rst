@@ -163,9 +163,8 @@ Features not yet built
 - ``gate_upset`` runs on the netlists of ``make synth`` only, because the
   layout netlists are flat and keep no copy modules to find the triplicated
   registers by. The routed matrix of 8 x 8 cores is not simulated.
-- ``.ci/run`` was last timed with four test jobs beside two layout runs
-  (1,729 s), not on an idle machine with its own job counts or on two
-  cores. Its line coverage of 90 % (830 of 915 lines) meets the goal by
+- ``.ci/run`` was last timed on an idle eight-core machine with its own job
+  counts (1,495 s), not on two cores. Its line coverage of 90 % (830 of 915 lines) meets the goal by
   six lines.
 - ``make perf`` is not part of CI, because its runs take over an hour.
 - The merge-tree proofs for three and four columns are bounded (depth 9 and 8).

@@ -79,13 +79,12 @@ fails if any of them did. The job counts follow `nproc` (on two cores two
 tests, two mutants and two proofs at once, each build with two compile
 jobs), and `.ci/run` installs ccache, so that only the first build compiles
 the Verilator runtime. The last full run, on a clean clone with an
-empty HOME on an eight-core machine, with four test jobs and two each of
-mutants and proofs while two layout runs went on beside it, took 1,729 s
-(29 minutes): `make test` (93 tests) 1,722 s in one lane, and `make lint`
-242 s, `make elab` 120 s, `make formal` 266 s and `make mutants` 1,013 s in
-the other. Its only failures were the three tests of the known-issues list.
-CI has not been timed on an idle machine with its own job counts or on two
-cores since the periphery strip landed.
+empty HOME on an idle eight-core machine with its own job counts (six test
+jobs, four each of mutants and proofs), took 1,495 s (25 minutes):
+`make test` (93 tests) 1,488 s in one lane, and `make lint` 240 s,
+`make elab` 114 s, `make formal` 194 s and `make mutants` 816 s in the
+other. Its only failures were the three tests of the known-issues list. CI
+has not been timed on two cores since the periphery strip landed.
 `make perf` installs SciPy from PyPI for the loss model.
 
 `make pnr` takes the periphery whole, at full size, and the matrix at 64 x 64
